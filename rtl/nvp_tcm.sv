@@ -1,0 +1,55 @@
+module nvp_tcm
+  import nvp_pkg::*;
+(
+  input  logic clk_i,
+  input  logic rst_ni,
+
+  // core port
+  input  logic [NVP_TCM_BANKS-1:0]                    core_req_i,
+  input  logic [NVP_TCM_BANKS-1:0]                    core_we_i,
+  input  logic [NVP_TCM_BANKS-1:0][NVP_TCM_ROW_W-1:0] core_row_i,
+  input  logic [NVP_TCM_BANKS-1:0][31:0]              core_wdata_i,
+  output logic [NVP_TCM_BANKS-1:0]                    core_gnt_o,
+  output logic [NVP_TCM_BANKS-1:0]                    core_rvalid_o,
+  output logic [NVP_TCM_BANKS-1:0][31:0]              core_rdata_o,
+
+  // AXI4 slave
+  input  logic [NVP_AXI_ID_W-1:0]     s_axi_awid_i,
+  input  logic [NVP_AXI_ADDR_W-1:0]   s_axi_awaddr_i,
+  input  logic [7:0]                  s_axi_awlen_i,
+  input  logic [2:0]                  s_axi_awsize_i,
+  input  logic [1:0]                  s_axi_awburst_i,
+  input  logic                        s_axi_awlock_i,
+  input  logic [3:0]                  s_axi_awcache_i,
+  input  logic [2:0]                  s_axi_awprot_i,
+  input  logic [3:0]                  s_axi_awqos_i,
+  input  logic                        s_axi_awvalid_i,
+  output logic                        s_axi_awready_o,
+  input  logic [NVP_AXI_DATA_W-1:0]   s_axi_wdata_i,
+  input  logic [NVP_AXI_DATA_W/8-1:0] s_axi_wstrb_i,
+  input  logic                        s_axi_wlast_i,
+  input  logic                        s_axi_wvalid_i,
+  output logic                        s_axi_wready_o,
+  output logic [NVP_AXI_ID_W-1:0]     s_axi_bid_o,
+  output logic [1:0]                  s_axi_bresp_o,
+  output logic                        s_axi_bvalid_o,
+  input  logic                        s_axi_bready_i,
+  input  logic [NVP_AXI_ID_W-1:0]     s_axi_arid_i,
+  input  logic [NVP_AXI_ADDR_W-1:0]   s_axi_araddr_i,
+  input  logic [7:0]                  s_axi_arlen_i,
+  input  logic [2:0]                  s_axi_arsize_i,
+  input  logic [1:0]                  s_axi_arburst_i,
+  input  logic                        s_axi_arlock_i,
+  input  logic [3:0]                  s_axi_arcache_i,
+  input  logic [2:0]                  s_axi_arprot_i,
+  input  logic [3:0]                  s_axi_arqos_i,
+  input  logic                        s_axi_arvalid_i,
+  output logic                        s_axi_arready_o,
+  output logic [NVP_AXI_ID_W-1:0]     s_axi_rid_o,
+  output logic [NVP_AXI_DATA_W-1:0]   s_axi_rdata_o,
+  output logic [1:0]                  s_axi_rresp_o,
+  output logic                        s_axi_rlast_o,
+  output logic                        s_axi_rvalid_o,
+  input  logic                        s_axi_rready_i
+);
+endmodule
