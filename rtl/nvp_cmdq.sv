@@ -1,8 +1,17 @@
+// Host side of the unit: command port, decode, command FIFO, scalar results
+// and the APB registers. A command is decoded in the cycle it arrives and
+// stays in the FIFO until nvp_loop releases it at commit.
+`include "nvp_assert.svh"
+
 module nvp_cmdq
   import nvp_pkg::*;
 (
   input  logic clk_i,
+  // The assertions' disable iff reads rst_ni, which Verilator counts as a
+  // synchronous use of an asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
   input  logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
   // command port
   input  logic        cmd_valid_i,
@@ -73,4 +82,110 @@ module nvp_cmdq
   output nvp_prot_t [NVP_PROT_REGIONS-1:0] prot_o,
   output nvp_watch_t [NVP_WATCHPOINTS-1:0] watch_o
 );
+
+  // Command port
+  logic       cmd_accept;
+  logic       queue_full;
+  logic       queue_empty;
+  nvp_uop_t   decoded;
+  logic [3:0] decode_error;
+  logic [3:0] error_set;
+
+  // The port readies follow the internal reset directly, so the first
+  // transfer can happen in the first cycle after release. Inside, every flop
+  // is held in reset anyway, so the accept needs no reset term.
+  assign cmd_ready_o = rst_ni && !queue_full;
+  assign cmd_accept = cmd_valid_i && !queue_full;
+  assign error_set = cmd_accept ? decode_error : '0;
+
+  nvp_cmdq_decode u_decode (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .accept_i  (cmd_accept),
+    .instr_i   (cmd_instr_i),
+    .scalar0_i (cmd_scalar0_i),
+    .scalar1_i (cmd_scalar1_i),
+    .uop_o     (decoded),
+    .error_o   (decode_error)
+  );
+
+  nvp_cmdq_fifo u_fifo (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .push_i        (cmd_accept),
+    .push_uop_i    (decoded),
+    .full_o        (queue_full),
+    .empty_o       (queue_empty),
+    .fetch_valid_o (fetch_valid_o),
+    .fetch_uop_o   (fetch_uop_o),
+    .fetch_slot_o  (fetch_slot_o),
+    .fetch_ready_i (fetch_ready_i),
+    .release_i     (release_i),
+    .squash_i      (squash_i)
+  );
+
+  // Scalar results
+  nvp_cmdq_result u_result (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .slot_free_o (result_slot_free_o),
+    .alloc_i     (result_alloc_i),
+    .push_i      (result_push_i),
+    .push_data_i (result_data_i),
+    .squash_i    (squash_i),
+    .res_valid_o (res_valid_o),
+    .res_ready_i (res_ready_i),
+    .res_data_o  (res_data_o)
+  );
+
+  // Register file
+  nvp_cmdq_regs u_regs (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .psel_i          (psel_i),
+    .penable_i       (penable_i),
+    .pwrite_i        (pwrite_i),
+    .paddr_i         (paddr_i),
+    .pwdata_i        (pwdata_i),
+    .pstrb_i         (pstrb_i),
+    .prdata_o        (prdata_o),
+    .pready_o        (pready_o),
+    .pslverr_o       (pslverr_o),
+    .irq_o           (irq_o),
+    .queue_empty_i   (queue_empty),
+    .error_set_i     (error_set),
+    .mode_i          (mode_i),
+    .mode_wr_valid_o (mode_wr_valid_o),
+    .mode_wr_o       (mode_wr_o),
+    .loop_i          (loop_i),
+    .fill_i          (fill_i),
+    .filling_i       (filling_i),
+    .areg_i          (areg_i),
+    .flags_set_i     (flags_set_i),
+    .busy_i          (busy_i),
+    .quiescent_i     (quiescent_i),
+    .result_wait_i   (result_wait_i),
+    .trapped_i       (trapped_i),
+    .halted_i        (halted_i),
+    .trap_event_i    (trap_event_i),
+    .halt_event_i    (halt_event_i),
+    .trap_cause_i    (trap_cause_i),
+    .trap_pos_i      (trap_pos_i),
+    .trap_scalar_i   (trap_scalar_i),
+    .halt_req_o      (halt_req_o),
+    .resume_req_o    (resume_req_o),
+    .abort_req_o     (abort_req_o),
+    .prot_o          (prot_o),
+    .watch_o         (watch_o)
+  );
+
+  // PPROT carries no meaning for this completer
+  logic unused_pprot;
+  assign unused_pprot = ^pprot_i;
+
+  // Assertions
+  `NVP_ASSERT_KNOWN(CmdValidKnown, cmd_valid_i)
+  `NVP_ASSERT_KNOWN(CmdReadyKnown, cmd_ready_o)
+  `NVP_ASSERT_KNOWN(CmdPayloadKnown, cmd_valid_i ? {cmd_instr_i, cmd_scalar0_i, cmd_scalar1_i} : '0)
+  `NVP_COVER(CmdBackpressure, cmd_valid_i && !cmd_ready_o)
 endmodule

@@ -1,0 +1,168 @@
+Command queue (nvp_cmdq)
+========================
+
+nvp_cmdq is the host side of the unit. It takes commands from the command
+port, decodes them into ``nvp_uop_t`` and keeps them in a 16-entry command
+FIFO until nvp_loop releases them at commit. It also holds the scalar result
+FIFO with its port, the APB register file and the host interrupt. Decode is
+combinational, so a command is written into the FIFO at the edge that ends
+its transfer and can be fetched in the next cycle.
+
+==================== ==========================================================
+File                 Contents
+==================== ==========================================================
+nvp_cmdq.sv          Port readies and the four blocks below
+nvp_cmdq_decode.sv   Field decode, resource flags, rejection and loop nesting
+nvp_cmdq_fifo.sv     Command FIFO with tail, fetch and commit pointers
+nvp_cmdq_result.sv   Result FIFO with allocate, push and read pointers
+nvp_cmdq_regs.sv     APB completer, register map, interrupt and request pulses
+==================== ==========================================================
+
+Command FIFO
+------------
+
+A command is taken whenever the FIFO has a free entry. ``cmd_ready_o`` is the
+internal reset ANDed with "not full", so it is low in reset and high in the
+first cycle after it. The FIFO has three pointers:
+
+========== ===================================================================
+Pointer    Moves when
+========== ===================================================================
+tail       A command is taken
+fetch      ``fetch_ready_i`` takes the entry shown on ``fetch_uop_o``, or
+           ``squash_i`` sets it back to the commit pointer
+commit     ``release_i`` frees the oldest entry
+========== ===================================================================
+
+Fetching does not free an entry, only a release does. A squash in the same
+cycle as a release sets the fetch pointer to the entry after the released
+one, because the released command has committed and must not run again. For
+example, with slots 3 to 7 fetched and slot 3 released in the squash cycle,
+fetch starts again at slot 4. ``fetch_slot_o`` is the FIFO slot of the entry
+shown, which nvp_trap records for a trap.
+
+Decode
+------
+
+Decode copies every field of the instruction word and both scalars into the
+uop and sets the resource flags from the operand table of each unit. FMA,
+rotator and permute functions are decoded from the package's function lists
+even though those units are not built yet. ``vector`` is set for units 1 to 5.
+
+A command that breaks a rule enters the FIFO as a NOP with ``rejected`` set.
+We clear every other field of a rejected uop, so nvp_loop cannot take a
+post-modify, a loop count or a result from it. One command sets one ERROR bit,
+and IRQ_STATUS.ERROR is set with it.
+
+=========== ====================================================================
+ERROR bit   Rule (checked in this order)
+=========== ====================================================================
+UNDEFINED   UNIT 6 or 7, an unlisted FUNC, SRC 3, AMODE 3, SRC 2 on anything
+            but a MAC or binary32 instruction with a b operand, LOOP IMM of 0
+            or over 64, SETVL S0[6:0] of 0 or over 64, VROTK LOG2N of 0 or over
+            12, VBFLY IMM over 5, a load or store with CIRC and AMODE 2
+NESTING     A LOOP while three bodies are open
+BODY        A nested LOOP whose body would end past entry 63 of the outermost
+            body
+OVERLAP     A nested LOOP whose body would end past the innermost open body
+=========== ====================================================================
+
+To check loops we keep, per level, the number of body entries still to come,
+and the number of entries of the outermost body seen so far. Every taken
+command, rejected or not, counts as one entry of each open body, so a rejected
+command keeps its place. For example, in ``LOOP 3 {VADD, <undefined>, LOOP 1
+{VSUB}}`` the inner LOOP is the third and last entry of the outer body, so its
+body would end one entry past it and the inner LOOP is rejected with OVERLAP.
+The two rejected commands still take their entries, so VSUB runs once as a
+plain instruction after the loop. A LOOP with a count of 0 has a body like any
+other, since decode never sees the counts at run time.
+
+Scalar results
+--------------
+
+The result FIFO has eight slots and three pointers. ``result_alloc_i`` takes a
+slot at dispatch, ``result_push_i`` fills the oldest allocated slot at commit,
+and a transfer on the result port frees it. ``result_slot_free_o`` is high
+while fewer than eight slots are taken, counting slots that hold a value the
+host has not read. ``res_valid_o`` and ``res_data_o`` stay unchanged until the
+host takes the value.
+
+A squash sets the allocate pointer back to the push pointer (after a push in
+the same cycle), because every allocated slot without a value belongs to a
+squashed instruction that will dispatch again. An allocation in the squash
+cycle is dropped for the same reason.
+
+Registers
+---------
+
+Every APB access completes in its access phase. ``pready_o`` is PSEL gated
+with the internal reset, so it is low in reset and high in every access phase
+after it. A write with any strobe low is refused with PSLVERR, and so
+is a write to MODE, FLAGS or a listed PROTn or WATCHn word while the unit runs
+(BUSY and neither halted nor trapped). A refused write changes nothing.
+The byte offset bits of ``paddr_i`` are ignored.
+
+CTRL writes and MODE writes leave as one-cycle pulses in the cycle after the
+access (``halt_req_o``, ``resume_req_o``, ``abort_req_o``, ``mode_wr_valid_o``
+with ``mode_wr_o``). MODE reads return ``mode_i``, so a MODE write shows up on
+a read only once nvp_loop has applied it.
+
+When a sticky bit of ERROR, FLAGS or IRQ_STATUS is set in the same cycle as a
+write-one-to-clear of it, the bit stays set, so no event is lost. IRQ_STATUS.IDLE
+is set on a rising edge of STATUS.IDLE. The unit leaves reset idle, and the
+edge detector starts from "idle" so that leaving reset raises no interrupt.
+``irq_o`` is the OR of IRQ_STATUS AND IRQ_EN.
+
+Two details differ from a plain reading of the register map:
+
+- FILL is placed at 0x064. At 0x058 it would overlay word 0 of LOOP2, whose
+  three words end at 0x060. ``sw/nvp_regs.h`` uses 0x064 as well.
+- STATUS.QUIESCENT follows ``quiescent_i`` while the command FIFO is empty or
+  the unit is halted or trapped, and is low otherwise. Queued commands hold it low only while they can still run,
+  because after a trap the FIFO keeps the squashed commands for resume, and
+  the host still has to see the committed work land.
+
+Verification
+------------
+
+``make unit-cmdq`` runs ``tb_cmdq`` against a model written from the
+specification (``cmdq_model_pkg.sv``). The model decodes every command by
+itself, follows loop nesting as a list of open body ends, and tracks the FIFO,
+the result slots and every register. Every cycle the testbench compares all
+outputs with it. Random stimulus comes from a fixed-seed generator, and
+``+seed=N`` on the simulator command line picks another seed. Besides the
+fixed seed, 66 other seeds were run by hand and pass.
+
+================================ ==============================================
+Phase                            Contents
+================================ ==============================================
+Registers                        ID, unlisted and read-only offsets, IRQ_EN,
+                                 strobe refusals, writes refused while running
+                                 and allowed while halted or trapped, PROTn and
+                                 WATCHn, FLAGS and ERROR W1C, every interrupt
+                                 source, committed-state views
+Set and clear                    A sticky set and its W1C in the same cycle
+Decode, directed                 Flags of 34 instructions, written by hand
+Rejections                       Every UNDEFINED rule, NESTING, BODY and
+                                 OVERLAP, sticky accumulation
+Rejected entry in a body         The LOOP 3 example above, entry by entry
+FIFO, directed                   Full FIFO, fetch without release, squash,
+                                 squash with release
+Results, directed                Eight slots taken, backpressure, squash
+Reset edges                      An APB access held through reset and a
+                                 command, both completing in the first cycle
+                                 after reset, and an APB write in that cycle
+Decode sweep                     All UNIT, FUNC, SRC, AMODE, WB and CIRC
+                                 values (16,384 commands)
+Random                           Three runs of 20,000 cycles with different
+                                 fetch, release, squash and host rates, with 14
+                                 resets asserted in mid-cycle
+================================ ==============================================
+
+The test fails if a random run never reaches one of these: each ERROR kind, a
+full FIFO, squash with release, squash of several fetched entries, result
+backpressure, all result slots taken, both kinds of refused write, an IDLE
+interrupt, or the planned number of resets. Sixteen one-line faults were
+applied by hand to copies of the RTL (decode flags and loop limits, pointer
+updates, refusal and set-over-clear rules, reset values), and the test catches
+each of them. That run is not part of CI.
