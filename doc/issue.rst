@@ -1,0 +1,185 @@
+Issue and commit (nvp_issue, nvp_trap)
+======================================
+
+nvp_issue keeps every instruction between dispatch and release in a window of
+16 entries, in program order. Each instruction gets the tag {phase, slot} of
+the entry it takes, and the tags of live entries are ordered by
+``nvp_older``. Every functional unit has a queue of its own window slots, and
+the head of that queue is offered to nvp_vrf one element group at a time as
+soon as the scoreboard allows that group. nvp_trap keeps a cleared mask per
+tag, the commit horizon and the in-order commit.
+
+======================== ==========================================================
+File                     Contents
+======================== ==========================================================
+nvp_issue.sv             Window, dispatch, group requests, release
+nvp_issue_queue.sv       Slots of one unit in program order
+nvp_issue_scoreboard.sv  One ready bit per register and group
+nvp_trap_commit.sv       Cleared masks, horizon and commit
+nvp_trap.sv              Commit side only, trap control held at 0
+======================== ==========================================================
+
+Dispatch and release
+--------------------
+
+An instruction is taken when ``disp_valid_i`` and ``disp_ready_o`` are both
+high. ``disp_ready_o`` is low when the window holds 16 entries and during a
+squash. A SYNC waits until the window is empty and ``lsu_quiet_i`` is high. In
+the handshake cycle ``dispatched_o`` carries the tag, the group count and
+``may_trap``, which is set for loads and stores and for binary32 instructions
+whose mode has ``trap_ovf`` or ``trap_inv`` set.
+
+An instruction with no groups (every control instruction) is done at dispatch
+and never reaches a unit. Others go to the unit port of ``uop.unit`` (MAC, FMA,
+ROT, PERM, LSU) and are done when ``done_i`` reports their tag. Entries are
+released from the oldest end once they have both committed and reported done.
+Every entry that qualifies at the end of a cycle is released at that edge, so
+the window holds exactly the instructions from the oldest one that is not yet
+committed and done up to the youngest. ``busy_o`` is high while the window is
+not empty.
+
+Scoreboard rules
+----------------
+
+The scoreboard has one ready bit per register and group, all set at reset. A
+group g of an instruction issues (its request is valid on ``rdreq_o``) only
+when all of the following hold:
+
+1. Every older instruction in the window has issued group g or has fewer than
+   g+1 groups.
+2. The ready bits of group g of every source register (``rd_vs1``,
+   ``rd_vs2``, ``rd_vs3``) and destination (VD when ``wr_vd``, VD+1 mod 32 when
+   ``wr_vd1``) are set.
+3. A ready bit set by ``wrdone_i`` counts from the cycle after the write, so a
+   read of that word is granted one cycle after it is written at the earliest.
+
+The destination bits of the group are cleared in the cycle ``rd_issued_i``
+pulses, and a write sets its bit again in the cycle it reaches the bank.
+
+The element operand (SRC 2) is read with the first group the instruction
+issues. It comes from register ``VS2 + ADDR[7:6]``, group ``ADDR[5:3]``,
+lane ``ADDR[2:0]``. Rules 1 and 2 apply to that group as well: every older
+instruction must have issued the group index and its ready bit must be set. We
+also count an instruction that has not read its element yet as pending at the
+element group, so a younger writer of that group waits for the read. Today this
+never changes anything, because every instruction issues group 0 first and that
+already orders younger ones behind it. It matters once an instruction can
+start above group 0 after a resume.
+
+For example, take VLD v4 with VL 64 followed by VMAC with its scalar taken from
+v4 element 21 (group 2, lane 5) and VL 8. The VMAC issues its only group once
+the load has issued group 2 and the write of v4 group 2 has reached the bank.
+A younger VADD that writes v4 with VL 24 can issue group 0 only after the VMAC
+has issued, and so it cannot overwrite group 2 before the VMAC has read it.
+
+Group requests
+--------------
+
+``rdreq_o[f]`` shows the oldest instruction of unit f that still has groups to
+issue, with the group it is at. The request holds unchanged until
+``rd_issued_i[f]``, and the next group (or the next instruction of the unit) is
+shown in the following cycle, so a unit gets one group per cycle when nothing
+stalls it. ``grp.first`` is set on the first group, ``grp.last`` on the last,
+and ``grp.mask`` is all ones except on the last group, where it is
+``last_mask``. The element fields are valid only with ``elem_en``, which is set
+on the first group only.
+
+Horizon and commit
+------------------
+
+nvp_trap sets the cleared mask of a new tag to all ones unless ``may_trap`` is
+set, in which case only the bits at and above the group count are set. Each
+``clear_i`` port sets one bit per cycle. A clear with ``fault`` set does not set
+the bit, so the instruction stays at the horizon, and because trap taking is
+not built in this release the program stops there.
+
+The horizon (``horizon_o``) is the oldest live tag whose mask is not all ones,
+with that mask. ``horizon_o.valid`` is low when no live tag has a bit clear.
+The oldest live tag commits when its mask is all ones, at most one per cycle,
+with a pulse on ``commit_o.valid``. A dispatch and a commit can take place in
+the same cycle. ``busy_o`` is high while any tag is live.
+
+Trap taking, resume, interrupts, debug halt, watchpoints and counters are not
+built. ``squash_o``, ``trapped_o``, ``halted_o``, the event outputs and the trap
+record outputs are held at 0, and the host control inputs are not used.
+
+Squash
+------
+
+``squash_i`` is held low by nvp_trap in this release. When it is high, nvp_issue
+empties the window and every unit queue at the end of the cycle and sets every
+ready bit, which is the resume behaviour. Tags continue from the last one
+dispatched.
+
+Assertions
+----------
+
+=========================== ===========================================================
+Assertion                   Meaning
+=========================== ===========================================================
+``GroupOrder``              At issue of group g, no older live entry still has group g
+``ElementGroupOrder``       The same for the element group, including older element
+                            reads not yet done
+``SourceReady``,            At issue, the ready bits of the sources, the element and
+``ElementReady``,           the destinations are set
+``DestReady``,
+``SecondDestReady``
+``RequestStable``           A valid request holds until ``rd_issued_i``
+``IssueOnRequest``          No ``rd_issued_i`` without a valid request
+``WindowNoOverflow``,       The window never holds more than 16 entries and dispatch
+``DispatchIntoFreeSlot``    only takes a free slot
+``SyncOnEmptyWindow``       SYNC dispatches only into an empty window with
+                            ``lsu_quiet_i``
+``DoneLiveTag``,            ``done_i`` only for a live tag that has issued every group,
+``DonePhase``,              once
+``DoneOnce``,
+``DoneAfterIssue``
+``CommitInOrder``           ``commit_i`` only for the oldest uncommitted live tag
+``WriteToPendingGroup``     ``wrdone_i`` only sets a bit that issue cleared
+``ClearReadyGroup``,        Issue only clears set bits, once per cycle
+``ClearOnce``
+``ClearLiveTag``            nvp_trap: ``clear_i`` only for a live tag and an uncleared
+                            group
+``CommitBehindHorizon``     nvp_trap: a committing tag is older than the horizon
+=========================== ===========================================================
+
+Unit test
+---------
+
+``make unit-issue`` runs ``dv/unit/issue/tb_issue.sv``, which connects nvp_issue
+and nvp_trap as in nvp_top. Around them sit a register file model that grants a
+valid request with a set probability per cycle and lands each write on its
+bank (one per bank per cycle) after a random latency, and unit models that
+finish groups after random delays, send clears for loads, stores and trapping
+binary32 groups, and report done once every effect of the last group has
+landed. Every write waits for ``nvp_may_write`` on the horizon. A few percent
+of the clears are first sent with ``fault`` set and sent again later.
+
+The checker works from the rules above, not from the RTL. Every cycle it
+predicts ``rdreq_o[f].valid`` for each unit from its own window, issue counts
+and ready bits, and compares the whole request with the instruction it
+expects. It also predicts ``disp_ready_o``, both ``busy_o`` outputs,
+``horizon_o`` and ``commit_o``, and checks that each new tag is younger than
+every live tag. Each register group in the model holds a token of the last
+instruction that wrote it, and every operand read is compared with the token
+of the youngest older writer in program order, so a read that sees the wrong
+producer fails even when the ready bits agree. After each stream the whole file
+must equal the program-order result.
+
+========= ============ =====================================================================
+Stream    Instructions Traffic
+========= ============ =====================================================================
+Seed 1    3,000        Mixed units, 15% control, grants and writes 70% of cycles
+Seed 2    3,000        Four-register pool, grants and writes 50%, latencies up to 20
+Seed 3    4,000        Fast register file and units, no stalls from the models
+Seed 4    3,000        60% element operands, 30% control with 10% of them SYNC
+Seed 5    400          Alternating independent MAC and PERM, VL 64, no stalls
+Squash    3            Load issued with its writes held and a reader waiting on it,
+                       squash, then the reader again
+========= ============ =====================================================================
+
+With seed 5, each unit must issue one group in every cycle from its first group
+to its last. The test fails when any of these never happens: a full window,
+SYNC, an element read, a two-destination issue, a faulting clear, a dispatch
+and a commit in one cycle, several entries released at once, and a horizon
+with some groups cleared.
