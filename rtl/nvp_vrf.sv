@@ -1,26 +1,166 @@
+// Banked vector register file. Every lane has four two-port banks, and group g
+// of register r sits in bank (r+g) mod 4 at word 2r + g/4, so all lanes share
+// one read arbiter and one write arbiter. Reads are granted per bank by age and
+// collected per unit until the whole group can be handed over, writes are
+// granted per bank by age and reach the RAM in the granting cycle.
+`include "nvp_assert.svh"
+
 module nvp_vrf
   import nvp_pkg::*;
 #(
-  parameter int unsigned Lanes = NVP_LANES,
-  parameter int unsigned Regs = NVP_VREGS,
-  parameter int unsigned Groups = NVP_GROUPS
+    parameter int unsigned Lanes  = NVP_LANES,
+    parameter int unsigned Regs   = NVP_VREGS,
+    parameter int unsigned Groups = NVP_GROUPS
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    // The assertions sample rst_ni synchronously in their disable clause, which
+    // is not logic and needs no synchronizer.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // read side
-  input  nvp_rdreq_t [NVP_FUS-1:0]              rdreq_i,
-  output logic [NVP_FUS-1:0]                    rd_issued_o,
-  output logic [NVP_FUS-1:0]                    opnd_valid_o,
-  output nvp_group_t [NVP_FUS-1:0]              opnd_grp_o,
-  output logic [NVP_FUS-1:0][2:0][Lanes-1:0][31:0] opnd_data_o,
-  output logic [NVP_FUS-1:0][31:0]              opnd_elem_o,
-  input  logic [NVP_FUS-1:0]                    opnd_ready_i,
+    // read side
+    input  nvp_rdreq_t [NVP_FUS-1:0]                        rdreq_i,
+    output logic       [NVP_FUS-1:0]                        rd_issued_o,
+    output logic       [NVP_FUS-1:0]                        opnd_valid_o,
+    output nvp_group_t [NVP_FUS-1:0]                        opnd_grp_o,
+    output logic       [NVP_FUS-1:0][ 2:0][Lanes-1:0][31:0] opnd_data_o,
+    output logic       [NVP_FUS-1:0][31:0]                  opnd_elem_o,
+    input  logic       [NVP_FUS-1:0]                        opnd_ready_i,
 
-  // write side
-  input  nvp_wrreq_t [NVP_WPORTS-1:0]           wrreq_i,
-  input  logic [NVP_WPORTS-1:0][Lanes-1:0][31:0] wr_data_i,
-  output logic [NVP_WPORTS-1:0]                 wr_gnt_o,
-  output nvp_wrdone_t [NVP_BANKS-1:0]           wrdone_o
+    // write side
+    input  nvp_wrreq_t  [NVP_WPORTS-1:0]                  wrreq_i,
+    input  logic        [NVP_WPORTS-1:0][Lanes-1:0][31:0] wr_data_i,
+    output logic        [NVP_WPORTS-1:0]                  wr_gnt_o,
+    output nvp_wrdone_t [ NVP_BANKS-1:0]                  wrdone_o
 );
+
+  localparam int unsigned Opnds = 4;
+  localparam int unsigned BankW = $clog2(NVP_BANKS);
+  localparam int unsigned Words = Regs * Groups / NVP_BANKS;
+  localparam int unsigned WordW = $clog2(Words);
+
+  if (Groups != NVP_GROUPS || Regs < NVP_BANKS || Regs > NVP_VREGS || (Regs & (Regs - 1)) != 0 ||
+      Lanes < 1 || Lanes > NVP_LANES) begin : g_bad_size
+    $error("nvp_vrf: unsupported size");
+  end
+
+  logic [NVP_FUS-1:0] space;
+  logic [NVP_FUS-1:0] start;
+  logic [NVP_FUS-1:0][Opnds-1:0] grant;
+  logic [NVP_FUS-1:0][Opnds-1:0][BankW-1:0] grant_bank;
+
+  logic [NVP_BANKS-1:0] rd_en;
+  logic [NVP_BANKS-1:0][WordW-1:0] rd_word;
+  logic [NVP_BANKS-1:0][Lanes-1:0][31:0] rd_data;
+
+  logic [NVP_BANKS-1:0] wr_en;
+  logic [NVP_BANKS-1:0][WordW-1:0] wr_word;
+  logic [NVP_BANKS-1:0][Lanes-1:0] wr_lane_en;
+  logic [NVP_BANKS-1:0][Lanes-1:0][31:0] wr_lane_data;
+
+  // Read arbitration
+  nvp_vrf_read #(
+      .Regs  (Regs),
+      .Groups(Groups)
+  ) u_read (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rdreq_i  (rdreq_i),
+      .space_i  (space),
+      .issued_o (rd_issued_o),
+      .start_o  (start),
+      .grant_o  (grant),
+      .bank_o   (grant_bank),
+      .rd_en_o  (rd_en),
+      .rd_word_o(rd_word)
+  );
+
+  // Operand collectors
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_unit
+    nvp_vrf_collect #(
+        .Lanes(Lanes)
+    ) u_collect (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .grp_i       (rdreq_i[f].grp),
+        .elem_lane_i (rdreq_i[f].elem_lane),
+        .start_i     (start[f]),
+        .grant_i     (grant[f]),
+        .bank_i      (grant_bank[f]),
+        .issued_i    (rd_issued_o[f]),
+        .space_o     (space[f]),
+        .bank_data_i (rd_data),
+        .opnd_valid_o(opnd_valid_o[f]),
+        .opnd_grp_o  (opnd_grp_o[f]),
+        .opnd_data_o (opnd_data_o[f]),
+        .opnd_elem_o (opnd_elem_o[f]),
+        .opnd_ready_i(opnd_ready_i[f])
+    );
+  end
+
+  // Write arbitration
+  nvp_vrf_write #(
+      .Lanes (Lanes),
+      .Regs  (Regs),
+      .Groups(Groups)
+  ) u_write (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .wrreq_i       (wrreq_i),
+      .wr_data_i     (wr_data_i),
+      .wr_gnt_o      (wr_gnt_o),
+      .wrdone_o      (wrdone_o),
+      .wr_en_o       (wr_en),
+      .wr_word_o     (wr_word),
+      .wr_lane_en_o  (wr_lane_en),
+      .wr_lane_data_o(wr_lane_data)
+  );
+
+  // Banks
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    for (genvar b = 0; b < NVP_BANKS; b++) begin : g_bank
+      nvp_ram_2p #(
+          .Words(Words),
+          .Width(32)
+      ) u_ram (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .rd_en_i  (rd_en[b]),
+          .rd_addr_i(rd_word[b]),
+          .rd_data_o(rd_data[b][l]),
+          .wr_en_i  (wr_lane_en[b][l]),
+          .wr_addr_i(wr_word[b]),
+          .wr_data_i(wr_lane_data[b][l])
+      );
+    end
+  end
+
+  // Checks
+  // The scoreboard never lets a group be read and written in one cycle. The
+  // banks have no conflict handling, so we check it here at bank level,
+  // whatever the write mask.
+  for (genvar b = 0; b < NVP_BANKS; b++) begin : g_bank_check
+    `NVP_ASSERT(SameWordReadWrite, !(rd_en[b] && wr_en[b] && (rd_word[b] == wr_word[b])))
+    `NVP_ASSERT_KNOWN(WriteDoneKnown, wrdone_o[b].valid)
+  end
+
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_unit_check
+    `NVP_ASSERT(RequestStable,
+                rdreq_i[f].valid && !rd_issued_o[f] |=> rdreq_i[f].valid && $stable(rdreq_i[f]))
+    `NVP_ASSERT(OutputStable,
+                opnd_valid_o[f] && !opnd_ready_i[f] |=> opnd_valid_o[f] && $stable(
+                    opnd_grp_o[f]
+                ) && $stable(
+                    opnd_data_o[f]
+                ) && $stable(
+                    opnd_elem_o[f]
+                ))
+    for (genvar h = f + 1; h < NVP_FUS; h++) begin : g_other
+      `NVP_ASSERT(
+          ReadTagsDistinct,
+          !(rdreq_i[f].valid && rdreq_i[h].valid && (rdreq_i[f].grp.tag == rdreq_i[h].grp.tag)))
+    end
+  end
+
 endmodule

@@ -1,0 +1,115 @@
+// Write arbiter of the register file. Each bank takes one group write per
+// cycle from the oldest requesting port, and the grant is given in the same
+// cycle the write reaches the RAM. Lanes outside the request mask keep their
+// old contents.
+`include "nvp_assert.svh"
+
+module nvp_vrf_write
+  import nvp_pkg::*;
+#(
+    parameter  int unsigned Lanes  = NVP_LANES,
+    parameter  int unsigned Regs   = NVP_VREGS,
+    parameter  int unsigned Groups = NVP_GROUPS,
+    localparam int unsigned BankW  = $clog2(NVP_BANKS),
+    localparam int unsigned RegW   = $clog2(Regs),
+    localparam int unsigned WordW  = RegW + $clog2(Groups) - BankW
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  nvp_wrreq_t  [NVP_WPORTS-1:0]                  wrreq_i,
+    input  logic        [NVP_WPORTS-1:0][Lanes-1:0][31:0] wr_data_i,
+    output logic        [NVP_WPORTS-1:0]                  wr_gnt_o,
+    output nvp_wrdone_t [ NVP_BANKS-1:0]                  wrdone_o,
+
+    output logic [NVP_BANKS-1:0]                  wr_en_o,
+    output logic [NVP_BANKS-1:0][WordW-1:0]       wr_word_o,
+    output logic [NVP_BANKS-1:0][Lanes-1:0]       wr_lane_en_o,
+    output logic [NVP_BANKS-1:0][Lanes-1:0][31:0] wr_lane_data_o
+);
+
+  logic [NVP_WPORTS-1:0][BankW-1:0] bank;
+  logic [NVP_WPORTS-1:0][NVP_WPORTS-1:0] beats;
+  logic [NVP_BANKS-1:0][NVP_WPORTS-1:0] candidate;
+  logic [NVP_BANKS-1:0][NVP_WPORTS-1:0] win;
+
+  // Target banks
+  always_comb begin
+    for (int p = 0; p < NVP_WPORTS; p++) begin
+      bank[p] = wrreq_i[p].vreg[BankW-1:0] + wrreq_i[p].group[BankW-1:0];
+      for (int b = 0; b < NVP_BANKS; b++) begin
+        candidate[b][p] = wrreq_i[p].valid && (bank[p] == BankW'(b));
+      end
+    end
+  end
+
+  // Age order between ports
+  // The two rotator ports carry the same tag but always write neighbouring
+  // registers of one group, which sit in different banks. Any other tie goes
+  // to the lower port.
+  always_comb begin
+    beats = '0;
+    for (int p = 0; p < NVP_WPORTS; p++) begin
+      for (int q = p + 1; q < NVP_WPORTS; q++) begin
+        beats[p][q] = nvp_older(wrreq_i[p].tag, wrreq_i[q].tag) ||
+            (wrreq_i[p].tag == wrreq_i[q].tag);
+        beats[q][p] = !beats[p][q];
+      end
+    end
+  end
+
+  // Oldest port per bank
+  always_comb begin
+    for (int b = 0; b < NVP_BANKS; b++) begin
+      for (int p = 0; p < NVP_WPORTS; p++) begin
+        win[b][p] = candidate[b][p];
+        for (int q = 0; q < NVP_WPORTS; q++) begin
+          if (q != p) begin
+            win[b][p] &= !candidate[b][q] || beats[p][q];
+          end
+        end
+      end
+    end
+  end
+
+  // Bank write ports
+  always_comb begin
+    wr_gnt_o = '0;
+    for (int b = 0; b < NVP_BANKS; b++) begin
+      wr_en_o[b] = |win[b];
+      wr_word_o[b] = '0;
+      wr_lane_en_o[b] = '0;
+      wr_lane_data_o[b] = '0;
+      wrdone_o[b] = '0;
+      for (int p = 0; p < NVP_WPORTS; p++) begin
+        if (win[b][p]) begin
+          wr_gnt_o[p] = 1'b1;
+          wr_word_o[b] |= {wrreq_i[p].vreg[RegW-1:0], wrreq_i[p].group[NVP_GROUP_W-1:BankW]};
+          wr_lane_en_o[b] |= wrreq_i[p].mask[Lanes-1:0];
+          wr_lane_data_o[b] |= wr_data_i[p];
+          wrdone_o[b].valid = 1'b1;
+          wrdone_o[b].vreg |= wrreq_i[p].vreg;
+          wrdone_o[b].group |= wrreq_i[p].group;
+        end
+      end
+    end
+  end
+
+  // Checks
+  for (genvar p = 0; p < NVP_WPORTS; p++) begin : g_check
+    `NVP_ASSERT(GrantValid, !wr_gnt_o[p] || wrreq_i[p].valid)
+    `NVP_ASSERT(RequestStable,
+                wrreq_i[p].valid && !wr_gnt_o[p] |=> wrreq_i[p].valid && $stable(
+                    wrreq_i[p]
+                ) && $stable(
+                    wr_data_i[p]
+                ))
+    `NVP_ASSERT_KNOWN(GrantKnown, wr_gnt_o[p])
+  end
+
+  for (genvar b = 0; b < NVP_BANKS; b++) begin : g_bank_check
+    `NVP_ASSERT(OneWritePerBank, $onehot0(win[b]))
+    `NVP_COVER(BankContended, $countones(candidate[b]) > 1)
+  end
+
+endmodule
