@@ -1,14 +1,32 @@
+// Fixed-point unit: Q31 and Q15-pair multiply-accumulate, add, shift, compare and logic
+//
+// Each accepted group moves through five register stages (OP, M1, M2, AC, RS)
+// that advance independently, so a bubble closes up behind a stall. A group
+// waits in front of the AC stage until the horizon lets it write, and the RS
+// stage holds its register write until the grant. Since the accumulator is
+// read, updated and written in the AC stage, back-to-back groups see each
+// other's results without forwarding. A skid register in front of OP lets
+// opnd_ready_o come straight from a flop.
+`include "nvp_assert.svh"
+
 module nvp_mac
   import nvp_pkg::*;
 #(
   parameter int unsigned Lanes = NVP_LANES
 ) (
   input  logic clk_i,
+  /* verilator lint_off SYNCASYNCNET */
+  // The assertions sample rst_ni in their disable clause, which Verilator
+  // counts as a synchronous use beside the asynchronous reset.
   input  logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
   // operands
   input  logic                       opnd_valid_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the fields that fixed-point instructions use are read from the group.
   input  nvp_group_t                 opnd_grp_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [2:0][Lanes-1:0][31:0] opnd_data_i,
   input  logic [31:0]                opnd_elem_i,
   output logic                       opnd_ready_o,
@@ -19,9 +37,302 @@ module nvp_mac
   input  logic                    wr_gnt_i,
 
   input  nvp_horizon_t horizon_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Traps are not built in this release, so nothing is ever squashed here.
   input  logic         squash_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   output nvp_done_t    done_o,
   output logic         sat_set_o,
   output logic         busy_o
 );
+
+  typedef struct packed {
+    nvp_tag_t                tag;
+    logic [NVP_GROUP_W-1:0]  group;
+    logic                    last;
+    logic [Lanes-1:0]        mask;
+    nvp_mac_e                func;
+    logic                    q15;
+    nvp_rnd_e                rnd;
+    logic                    sat;
+    logic [5:0]              shift;
+    logic [NVP_ACC_IDX_W-1:0] entry;
+    logic                    multiply;
+    logic                    acc_write;
+    logic                    readout;
+    logic                    reg_write;
+    logic [NVP_VREG_W-1:0]   vd;
+  } ctl_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The uop carries fields of every unit, and only the fixed-point ones are used.
+  nvp_uop_t uop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctl_t     decoded;
+  logic     accumulate;
+
+  logic [31:0]            elem_q;
+  logic [31:0]            elem_value;
+  logic [Lanes-1:0][31:0] b_operand;
+
+  // stage state
+  logic skid_valid_q;
+  ctl_t skid_q;
+  logic op_valid_q;
+  logic m1_valid_q;
+  logic m2_valid_q;
+  logic ac_valid_q;
+  logic rs_valid_q;
+  ctl_t op_q;
+  ctl_t m1_q;
+  ctl_t m2_q;
+  ctl_t ac_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The RS stage reads only the write and done fields of its control word.
+  ctl_t rs_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // stage enables
+  logic accept;
+  logic skid_load;
+  logic op_free;
+  logic op_load;
+  logic m1_load;
+  logic m2_load;
+  logic ac_load;
+  logic rs_load;
+  logic rs_leave;
+  logic may_write;
+
+  logic [Lanes-1:0] saturated;
+  logic             sat_set_q;
+  nvp_done_t        done_q;
+
+  if (Lanes > NVP_LANES) begin : g_bad_lanes
+    $error("nvp_mac: Lanes is larger than the group mask");
+  end
+
+  // decode
+  assign uop = opnd_grp_i.disp.uop;
+  assign accumulate = uop.func inside {NVP_MAC_VMAC, NVP_MAC_VMSU, NVP_MAC_VMACS,
+                                       NVP_MAC_VMACR, NVP_MAC_VMSUR};
+
+  always_comb begin
+    decoded.tag = opnd_grp_i.tag;
+    decoded.group = opnd_grp_i.group;
+    decoded.last = opnd_grp_i.last;
+    decoded.mask = opnd_grp_i.mask[Lanes-1:0];
+    decoded.func = nvp_mac_e'(uop.func);
+    decoded.q15 = uop.q15;
+    decoded.rnd = uop.rnd_en ? uop.rnd : opnd_grp_i.disp.mode.rnd;
+    decoded.sat = uop.sat_en ? uop.sat : opnd_grp_i.disp.mode.sat;
+    decoded.shift = uop.shift;
+    decoded.entry = uop.acc + NVP_ACC_IDX_W'(opnd_grp_i.group);
+    decoded.multiply = accumulate || (uop.func == NVP_MAC_VMUL);
+    decoded.acc_write = accumulate;
+    decoded.readout = accumulate || (uop.func inside {NVP_MAC_VMUL, NVP_MAC_VRDACC});
+    decoded.reg_write = !accumulate || uop.wb;
+    decoded.vd = uop.vd;
+  end
+
+  // second operand
+  // The element operand comes with the first group only and is kept for the
+  // later groups of the same instruction.
+  always_ff @(posedge clk_i) begin
+    if (accept && opnd_grp_i.first && (uop.src == NVP_SRC_ELEM)) begin
+      elem_q <= opnd_elem_i;
+    end
+  end
+
+  assign elem_value = opnd_grp_i.first ? opnd_elem_i : elem_q;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      unique case (uop.src)
+        NVP_SRC_SCAL: b_operand[lane] = uop.scalar0;
+        NVP_SRC_ELEM: b_operand[lane] = elem_value;
+        default:      b_operand[lane] = opnd_data_i[1][lane];
+      endcase
+    end
+  end
+
+  // stage moves
+  // A stage loads when the one after it is empty or moving on. The chain
+  // starts at wr_gnt_i and horizon_i, so it ends at the skid register and
+  // never reaches opnd_ready_o, which the register file uses for its grants.
+  assign may_write = nvp_may_write(horizon_i, m2_q.tag, m2_q.group);
+  assign rs_leave = rs_valid_q && (!rs_q.reg_write || wr_gnt_i);
+  assign rs_load = ac_valid_q && (!rs_valid_q || rs_leave);
+  assign ac_load = m2_valid_q && may_write && (!ac_valid_q || rs_load);
+  assign m2_load = m1_valid_q && (!m2_valid_q || ac_load);
+  assign m1_load = op_valid_q && (!m1_valid_q || m2_load);
+  assign op_free = !op_valid_q || m1_load;
+
+  // skid register
+  // A group accepted while OP cannot move waits here, and ready drops until
+  // OP has taken it.
+  assign opnd_ready_o = !skid_valid_q;
+  assign accept = opnd_valid_i && opnd_ready_o;
+  assign skid_load = accept && !op_free;
+  assign op_load = (skid_valid_q || opnd_valid_i) && op_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+      skid_q <= '0;
+    end else begin
+      if (skid_load) begin
+        skid_valid_q <= 1'b1;
+        skid_q <= decoded;
+      end else if (op_free) begin
+        skid_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+      m1_valid_q <= 1'b0;
+      m2_valid_q <= 1'b0;
+      ac_valid_q <= 1'b0;
+      rs_valid_q <= 1'b0;
+    end else begin
+      if (op_load || m1_load) begin
+        op_valid_q <= op_load;
+      end
+      if (m1_load || m2_load) begin
+        m1_valid_q <= m1_load;
+      end
+      if (m2_load || ac_load) begin
+        m2_valid_q <= m2_load;
+      end
+      if (ac_load || rs_load) begin
+        ac_valid_q <= ac_load;
+      end
+      if (rs_load || rs_leave) begin
+        rs_valid_q <= rs_load;
+      end
+    end
+  end
+
+  // stage control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_q <= '0;
+      m1_q <= '0;
+      m2_q <= '0;
+      ac_q <= '0;
+      rs_q <= '0;
+    end else begin
+      if (op_load) begin
+        op_q <= skid_valid_q ? skid_q : decoded;
+      end
+      if (m1_load) begin
+        m1_q <= op_q;
+      end
+      if (m2_load) begin
+        m2_q <= m1_q;
+      end
+      if (ac_load) begin
+        ac_q <= m2_q;
+      end
+      if (rs_load) begin
+        rs_q <= ac_q;
+      end
+    end
+  end
+
+  // lanes
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    nvp_mac_lane u_lane (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .skid_load_i   (skid_load),
+      .skid_take_i   (skid_valid_q),
+      .op_load_i     (op_load),
+      .a_i           (opnd_data_i[0][lane]),
+      .b_i           (b_operand[lane]),
+      .c_i           (opnd_data_i[2][lane]),
+      .m1_load_i     (m1_load),
+      .m1_func_i     (op_q.func),
+      .m1_q15_i      (op_q.q15),
+      .m2_load_i     (m2_load),
+      .m2_multiply_i (m1_q.multiply),
+      .m2_q15_i      (m1_q.q15),
+      .ac_load_i     (ac_load),
+      .ac_write_i    (ac_load && m2_q.acc_write && m2_q.mask[lane]),
+      .ac_entry_i    (m2_q.entry),
+      .ac_func_i     (m2_q.func),
+      .ac_q15_i      (m2_q.q15),
+      .ac_readout_i  (m2_q.readout),
+      .ac_shift_i    (m2_q.shift),
+      .rs_load_i     (rs_load),
+      .rs_q15_i      (ac_q.q15),
+      .rs_rnd_i      (ac_q.rnd),
+      .rs_sat_i      (ac_q.sat),
+      .result_o      (wr_data_o[lane]),
+      .saturated_o   (saturated[lane])
+    );
+  end
+
+  // register write
+  always_comb begin
+    wrreq_o = '0;
+    wrreq_o.valid = rs_valid_q && rs_q.reg_write;
+    wrreq_o.tag = rs_q.tag;
+    wrreq_o.vreg = rs_q.vd;
+    wrreq_o.group = rs_q.group;
+    wrreq_o.mask[Lanes-1:0] = rs_q.mask;
+  end
+
+  // done and saturation flag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+      sat_set_q <= 1'b0;
+    end else begin
+      done_q.valid <= rs_leave && rs_q.last;
+      done_q.tag <= rs_q.tag;
+      sat_set_q <= rs_leave && rs_q.reg_write && |(saturated & rs_q.mask);
+    end
+  end
+
+  assign done_o = done_q;
+  assign sat_set_o = sat_set_q;
+  assign busy_o = skid_valid_q || op_valid_q || m1_valid_q || m2_valid_q || ac_valid_q || rs_valid_q ||
+                  done_q.valid || sat_set_q;
+
+  // handshakes
+  `NVP_ASSERT_KNOWN(OpndValidKnown, opnd_valid_i)
+  `NVP_ASSERT_KNOWN(WrGntKnown, wr_gnt_i)
+  `NVP_ASSERT(OpndIsMac, !opnd_valid_i || (uop.unit == NVP_UNIT_MAC))
+  `NVP_ASSERT(OpndFuncKnown, !opnd_valid_i ||
+              (uop.func inside {NVP_MAC_VMUL, NVP_MAC_VMAC, NVP_MAC_VMSU, NVP_MAC_VMACS,
+                                NVP_MAC_VMACR, NVP_MAC_VMSUR, NVP_MAC_VRDACC, NVP_MAC_VADD,
+                                NVP_MAC_VSUB, NVP_MAC_VSHL, NVP_MAC_VSHR, NVP_MAC_VSEQ,
+                                NVP_MAC_VSLT, NVP_MAC_VSLE, NVP_MAC_VMIN, NVP_MAC_VMAX,
+                                NVP_MAC_VABS, NVP_MAC_VAND, NVP_MAC_VOR, NVP_MAC_VXOR}))
+  `NVP_ASSERT(OpndSrcDefined, !opnd_valid_i || (uop.src != 2'd3))
+  `NVP_ASSERT(OpndWriteMatchesDecode, !opnd_valid_i || (uop.wr_vd == decoded.reg_write))
+  `NVP_ASSERT(WrReqStable, (wrreq_o.valid && !wr_gnt_i) |=>
+              (wrreq_o.valid && $stable(wrreq_o) && $stable(wr_data_o)))
+  `NVP_ASSERT(WrReqAllowed, !wrreq_o.valid ||
+              nvp_may_write(horizon_i, wrreq_o.tag, wrreq_o.group))
+  `NVP_ASSERT(AccWriteAllowed, !(ac_load && m2_q.acc_write) || may_write)
+  `NVP_ASSERT(GntOnlyOnRequest, !wr_gnt_i || wrreq_o.valid)
+  `NVP_ASSERT(SkidNoOverwrite, !(skid_load && skid_valid_q))
+  `NVP_ASSERT(SkidStable, (skid_valid_q && !op_free) |=> (skid_valid_q && $stable(skid_q)))
+
+  // pipeline invariants
+  `NVP_ASSERT(DoneAfterLeave, !done_q.valid || $past(rs_leave))
+  `NVP_ASSERT(BusyWhileValid, !(op_valid_q || rs_valid_q) || busy_o)
+
+  `NVP_COVER(HorizonStall, m2_valid_q && !may_write)
+  `NVP_COVER(GrantStall, wrreq_o.valid && !wr_gnt_i)
+  `NVP_COVER(SkidUsed, skid_load)
+  `NVP_COVER(BackToBackEntry, ac_load && m2_q.acc_write && ac_valid_q && ac_q.acc_write &&
+             (ac_q.entry == m2_q.entry))
+  `NVP_COVER(Q15Saturation, rs_leave && rs_q.q15 && |(saturated & rs_q.mask))
+
 endmodule

@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/nvp_pkg.sv
+rtl/nvp_mac_round.sv
+rtl/nvp_mac_alu.sv
+rtl/nvp_mac_mul.sv
+rtl/nvp_mac_lane.sv
+rtl/nvp_mac.sv
+dv/unit/mac/tb_mac.sv
