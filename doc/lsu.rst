@@ -1,0 +1,193 @@
+Load-store unit and TCM
+=======================
+
+nvp_lsu runs the element groups of VLD and VST, one group per cycle, against
+the 128 KiB TCM in nvp_tcm. A group gets its eight addresses, is checked as a
+whole, and only then moves data. Loads go straight into per-bank queues and
+come back through a return buffer that writes the register file in program
+order. Stores wait in a store buffer until the horizon lets them write, and
+then drain into the same queues.
+
+Pipeline
+--------
+
+============== ================================================================
+Stage          Work
+============== ================================================================
+Accept         Lane offsets (lane times stride, or the index vector), buffer
+               end ``BASE + LENGTH`` and eight times the stride
+Address        Group base plus offsets, circular wrap, running group base
+Check          Alignment, range, regions, circular bound, watchpoints, word
+               range of the group. The result goes out on ``clear_o``
+Queue entry    A load group enters the bank queues and takes a return slot.
+               A store group takes a store buffer entry
+Bank           Each bank offers its oldest word to nvp_tcm every cycle
+Return         The oldest return slot writes the register file
+============== ================================================================
+
+A load that is never stalled asks for its register write six cycles after its
+operands were accepted. Stages hold their group while the next one is busy,
+so ``opnd_ready_o`` falls only when the check stage cannot empty.
+
+Address generation
+------------------
+
+We keep a running group base per instruction. The first group starts at X
+(``disp.addr``), and each later group starts eight strides further on, so an
+element address is one add of the group base and a lane offset. Indexed groups
+always use X as the base. Non-circular addresses wrap modulo 2^32.
+
+With CIRC the sum is wrapped once into ``[BASE, BASE+LENGTH)``. Because the
+bound requires ``8 * |stride| <= LENGTH`` and X inside the buffer, one
+conditional subtraction or addition of LENGTH is always enough, for the
+elements and for the next group base alike. For example, with BASE 0x1000,
+LENGTH 32, stride 4 and X 0x1010, group 0 reads 0x1010 to 0x101C and then
+0x1000 to 0x100C, and group 1 starts again at 0x1010.
+
+Checks
+------
+
+Every active lane (below VL) is checked. A lane fails protection when its
+address is misaligned, at or above 0x20000, inside an enabled region that
+denies this kind of access, or when the circular bound does not hold. The
+circular bound is a property of the instruction, so when it fails every active
+lane fails. A lane hits a watchpoint when the watchpoint is enabled for this
+kind of access and ``((A ^ ADDR) & MASK) == 0``.
+
+The report names the lowest failing lane. In that lane protection wins over a
+watchpoint, and the detail is the first of these that applies:
+
+======== =========================
+Priority Detail
+======== =========================
+1        ``NVP_FAULT_ALIGN``
+2        ``NVP_FAULT_RANGE``
+3        ``NVP_FAULT_REGION``
+4        ``NVP_FAULT_CIRCULAR``
+======== =========================
+
+A group with a fault moves no data. Trap taking is not built, so we also drop
+every later group of that instruction without a report, and the instruction
+stays at the horizon. Younger loads and stores are still checked and queued,
+but they can never write, so the unit fills up and stops there.
+
+Bank queues
+-----------
+
+Each of the 16 banks has a queue of eight word requests. A group enters only
+when every bank it touches has room for all of its words, which is why the
+depth equals the lane count: with a stride of 64 bytes all eight words land in
+one bank and must still fit an empty queue. Words of one group are placed in
+lane order, so when an indexed store writes the same word from two lanes the
+higher lane lands last.
+
+Only one group per cycle enters the queues. A store drain goes first, since
+the store buffer only holds work older than the group in the check stage.
+
+A unit-stride group covers eight consecutive words, so it touches eight
+different banks and the next group touches the other eight. Each bank then
+needs a word every other cycle and gets three cycles in four, and the stream
+runs at one group per cycle.
+
+Load return
+-----------
+
+A load group takes one of eight return slots when it enters the queues. Every
+word request carries its slot and lane, and the bank data is written straight
+into that place when it comes back. The oldest slot raises ``wrreq_o`` once all
+its lanes are in and ``nvp_may_write`` allows the group, and holds it until
+``wr_gnt_i``. The grant of the last group of a load gives ``load_done_o`` in the
+next cycle.
+
+Store buffer and memory order
+-----------------------------
+
+A checked store group takes one of four entries with its data, lane mask, word
+addresses and word range. The oldest entry drains when ``nvp_may_write``
+allows its group and the bank queues have room. Entries drain in order.
+
+Program order between loads and stores comes from two rules. A store drains
+only after every older load group has entered the queues, because those loads
+passed the check stage first and each bank serves its queue in order. A load
+group whose word range meets any entry still in the store buffer waits in the
+check stage until that entry has drained, and then queues behind its words.
+
+The range compare is conservative. A widely scattered indexed store can hold
+up loads that do not really overlap, which costs time but never correctness.
+
+When the last group of a store drains, we note for every bank how many words
+are queued up to and including it, and count these down as the banks grant.
+``store_done_o`` is given when all counts are zero, so the words of that store
+and of everything queued before it have been taken by the TCM. Stores report
+done in program order. Up to four stores can wait for done at once.
+
+``quiet_o`` is high when no group is in the pipeline and the queues, the return
+buffer, the store buffer and the done tracking are all empty. ``busy_o`` is
+its inverse.
+
+TCM
+---
+
+Each bank is built from two 1024x32 macros. Word w is in bank ``w mod 16`` at
+row ``w / 16``, and row bit 10 selects the macro. The testbench reaches word w
+as ``g_bank[w % 16].g_macro[(w / 16) / 1024].u_ram.mem_q[(w / 16) % 1024]``.
+
+A two-bit phase counter starts at 0 after reset and counts every cycle. Phase 0
+of every four belongs to the AXI slave on every bank, whether it is used or
+not, and ``core_gnt_o`` is low then. In the other phases ``core_gnt_o`` equals
+``core_req_i``. A granted read returns ``core_rvalid_o`` and ``core_rdata_o``
+in the next cycle. The AXI4 slave is not built yet, so its ready and valid
+outputs are held low.
+
+Sizes
+-----
+
+================================ =====
+Resource                         Size
+================================ =====
+Bank queue, per bank             8
+Return slots                     8
+Store buffer entries             4
+Stores waiting for done          4
+================================ =====
+
+Verification
+------------
+
+``make unit-lsu`` runs ``tb_lsu`` with nvp_lsu and nvp_tcm together. The
+testbench keeps its own window and horizon, clears groups as they are
+reported (holding some back for up to 40 cycles), stalls the write grant at
+random, and compares every register write, every report and the final TCM
+image against a model that runs the instructions in program order. Streams
+mix unit-stride, strided (including strides of 0 and 64 bytes), indexed
+(including repeated addresses) and circular accesses in both directions, with
+many stores followed closely by loads of the same words. Store and load pairs
+whose word ranges share only one end word check the edges of the overlap
+compare.
+
+Fault scenarios cover every detail, watchpoints, protection over a
+watchpoint in the same lane, a watchpoint in a lower lane than a protection
+fault, and faults in lanes and groups other than 0. Each ends with a check
+that nothing of the faulting group or of younger instructions landed, and a
+reset in the middle of that traffic. The AXI slot is checked on every cycle.
+
+The streams below run with no operand gaps, no write stalls and no held
+clears, and the testbench fails if they take longer than the limit.
+
+============================================= ========== ==========
+Unit-stride stream of 96 groups               Limit      Measured
+============================================= ========== ==========
+Loads                                         96 cycles  96 cycles
+Stores                                        96 cycles  96 cycles
+Loads and stores, alternating instructions    104 cycles 101 cycles
+============================================= ========== ==========
+
+The mixed stream loses a cycle now and then, when a store drain and a load
+group want the queues in the same cycle.
+
+Limitations
+-----------
+
+- An instruction must start at group 0. Resuming a trapped instruction in the
+  middle would need the group base of a later group.
+- ``squash_i`` is not used, because trap taking is not built.

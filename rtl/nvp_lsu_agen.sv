@@ -1,0 +1,209 @@
+// Address generation for the load-store unit
+//
+// We take one group per cycle and produce its eight byte addresses two stages
+// later. The first stage registers the lane offsets (lane times stride, or the
+// index vector) and the buffer end. The second adds the offsets to the group
+// base, which we keep running per instruction, and wraps circular addresses
+// with one conditional subtraction or addition of the length.
+`include "nvp_assert.svh"
+
+module nvp_lsu_agen
+  import nvp_pkg::*;
+  import nvp_lsu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                             in_valid_i,
+    input  nvp_group_t                       in_grp_i,
+    input  logic       [NVP_LANES-1:0][31:0] in_store_data_i,
+    input  logic       [NVP_LANES-1:0][31:0] in_index_i,
+    output logic                             in_ready_o,
+
+    output logic                                out_valid_o,
+    output nvp_lsu_info_t                       out_info_o,
+    output logic          [NVP_LANES-1:0][31:0] out_addr_o,
+    output logic          [NVP_LANES-1:0][31:0] out_store_data_o,
+    output logic                                out_bound_fault_o,
+    input  logic                                out_ready_i,
+
+    output logic empty_o
+);
+
+  // Wide enough for an address plus eight times any stride, signed
+  localparam int unsigned WideW = 36;
+
+  typedef logic signed [WideW-1:0] wide_t;
+
+  // Add delta to an address inside [base, base + length) and wrap back once
+  function automatic logic [31:0] wrap_add(logic [31:0] start, wide_t delta, logic [31:0] base,
+                                           logic [31:0] length, logic [32:0] buffer_end);
+    wide_t start_wide;
+    wide_t above;
+    wide_t below;
+    logic [31:0] sum;
+    start_wide = wide_t'({1'b0, start});
+    above = start_wide + delta - wide_t'({1'b0, buffer_end});
+    below = start_wide + delta - wide_t'({1'b0, base});
+    if (!above[WideW-1]) begin
+      sum = 32'(start_wide + delta - wide_t'({1'b0, length}));
+    end else if (below[WideW-1]) begin
+      sum = 32'(start_wide + delta + wide_t'({1'b0, length}));
+    end else begin
+      sum = 32'(start_wide + delta);
+    end
+    return sum;
+  endfunction
+
+  // Accept stage
+  nvp_dispatch_t disp;
+  logic indexed;
+  logic [31:0] stride;
+  logic [31:0] stride_magnitude;
+  logic [NVP_LANES-1:0][31:0] offset;
+
+  assign disp = in_grp_i.disp;
+  assign indexed = disp.uop.amode == NVP_AMODE_INDEXED;
+  assign stride = (disp.uop.amode == NVP_AMODE_STRIDE) ? disp.uop.scalar0 : 32'd4;
+  assign stride_magnitude = stride[31] ? -stride : stride;
+
+  // Most of the dispatch record belongs to other units, so its unused fields
+  // are folded into one sink.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_disp;
+  assign unused_disp = ^disp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar lane = 0; lane < NVP_LANES; lane++) begin : g_offset
+    assign offset[lane] = indexed ? in_index_i[lane] : stride * 32'(lane);
+  end
+
+  // Address stage registers
+  logic                                a_valid_q;
+  nvp_lsu_info_t                       a_info_q;
+  logic          [NVP_LANES-1:0][31:0] a_offset_q;
+  logic          [NVP_LANES-1:0][31:0] a_store_data_q;
+  logic          [         31:0]       a_addr_q;
+  logic          [         31:0]       a_base_q;
+  logic          [         31:0]       a_length_q;
+  logic          [         32:0]       a_end_q;
+  wide_t                               a_step_q;
+  logic          [         34:0]       a_span_q;
+  logic                                a_circular_q;
+  logic                                a_ready;
+  logic                                w_valid_q;
+  logic                                w_load;
+
+  assign w_load = a_valid_q && (!w_valid_q || out_ready_i);
+  assign a_ready = !a_valid_q || w_load;
+  assign in_ready_o = a_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+    end else if (a_ready) begin
+      a_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_ready && in_valid_i) begin
+      a_info_q.tag <= in_grp_i.tag;
+      a_info_q.group <= in_grp_i.group;
+      a_info_q.first <= in_grp_i.first;
+      a_info_q.last <= in_grp_i.last;
+      a_info_q.mask <= in_grp_i.mask;
+      a_info_q.vd <= disp.uop.vd;
+      a_info_q.store <= disp.uop.func == NVP_LSU_VST;
+      a_offset_q <= offset;
+      a_store_data_q <= in_store_data_i;
+      a_addr_q <= disp.addr;
+      a_base_q <= disp.base;
+      a_length_q <= disp.length;
+      a_end_q <= {1'b0, disp.base} + {1'b0, disp.length};
+      a_step_q <= indexed ? '0 : wide_t'($signed({stride, 3'b000}));
+      a_span_q <= {stride_magnitude, 3'b000};
+      a_circular_q <= disp.uop.circ && !indexed;
+    end
+  end
+
+  // Group base and element addresses
+  logic [31:0] run_q;
+  logic [31:0] group_base;
+  logic [31:0] next_base;
+  logic [NVP_LANES-1:0][31:0] addr;
+  logic bound_fault;
+
+  assign group_base = a_info_q.first ? a_addr_q : run_q;
+
+  always_comb begin
+    for (int lane = 0; lane < NVP_LANES; lane++) begin
+      if (a_circular_q) begin
+        addr[lane] =
+            wrap_add(group_base, wide_t'($signed(a_offset_q[lane])), a_base_q, a_length_q, a_end_q);
+      end else begin
+        addr[lane] = group_base + a_offset_q[lane];
+      end
+    end
+    if (a_circular_q) begin
+      next_base = wrap_add(group_base, a_step_q, a_base_q, a_length_q, a_end_q);
+    end else begin
+      next_base = group_base + a_step_q[31:0];
+    end
+  end
+
+  assign bound_fault = a_circular_q &&
+      ((a_span_q > {3'b000, a_length_q}) || (a_addr_q < a_base_q) ||
+       ({1'b0, a_addr_q} >= a_end_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+    end else if (w_load) begin
+      run_q <= next_base;
+    end
+  end
+
+  // Output stage
+  nvp_lsu_info_t                       w_info_q;
+  logic          [NVP_LANES-1:0][31:0] w_addr_q;
+  logic          [NVP_LANES-1:0][31:0] w_store_data_q;
+  logic                                w_bound_fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+    end else if (!w_valid_q || out_ready_i) begin
+      w_valid_q <= a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      w_info_q <= a_info_q;
+      w_addr_q <= addr;
+      w_store_data_q <= a_store_data_q;
+      w_bound_fault_q <= bound_fault;
+    end
+  end
+
+  assign out_valid_o = w_valid_q;
+  assign out_info_o = w_info_q;
+  assign out_addr_o = w_addr_q;
+  assign out_store_data_o = w_store_data_q;
+  assign out_bound_fault_o = w_bound_fault_q;
+  assign empty_o = !a_valid_q && !w_valid_q;
+
+  // The checks sample rst_ni through disable iff, beside the asynchronous
+  // resets of the flops, which is intended.
+  /* verilator lint_off SYNCASYNCNET */
+  // The running base assumes an instruction starts at group 0, which holds
+  // while traps are not taken.
+  `NVP_ASSERT(FirstGroupIsZero, in_valid_i && in_grp_i.first |-> in_grp_i.group == '0)
+  `NVP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_info_o))
+  `NVP_ASSERT(InputHeld, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_grp_i))
+  `NVP_ASSERT_KNOWN(ValidKnown, {in_ready_o, out_valid_o})
+  `NVP_COVER(CircularGroup, w_load && a_circular_q && !bound_fault)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

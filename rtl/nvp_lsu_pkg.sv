@@ -1,0 +1,66 @@
+// Types shared by the load-store unit and its parts
+package nvp_lsu_pkg;
+  import nvp_pkg::*;
+
+  // A group whose eight words fall in one bank must fit an empty bank queue.
+  localparam int unsigned NVP_LSU_QUEUE_DEPTH = NVP_LANES;
+  localparam int unsigned NVP_LSU_QUEUE_W = $clog2(NVP_LSU_QUEUE_DEPTH);
+  localparam int unsigned NVP_LSU_COUNT_W = $clog2(NVP_LSU_QUEUE_DEPTH + 1);
+  localparam int unsigned NVP_LSU_RETURN_DEPTH = 8;
+  localparam int unsigned NVP_LSU_SLOT_W = $clog2(NVP_LSU_RETURN_DEPTH);
+  localparam int unsigned NVP_LSU_SBUF_DEPTH = 4;
+  localparam int unsigned NVP_LSU_DONE_DEPTH = 4;
+  localparam int unsigned NVP_LSU_WORD_W = NVP_TCM_ADDR_W - 2;
+
+  typedef logic [NVP_LSU_WORD_W-1:0] nvp_lsu_word_t;
+  typedef logic [NVP_TCM_BANK_W-1:0] nvp_lsu_bank_t;
+  typedef logic [NVP_TCM_ROW_W-1:0] nvp_lsu_row_t;
+  typedef logic [NVP_LSU_COUNT_W-1:0] nvp_lsu_count_t;
+
+  // Group bookkeeping that travels down the pipeline
+  typedef struct packed {
+    nvp_tag_t tag;
+    logic [NVP_GROUP_W-1:0] group;
+    logic first;
+    logic last;
+    logic [NVP_LANES-1:0] mask;
+    logic [NVP_VREG_W-1:0] vd;
+    logic store;
+  } nvp_lsu_info_t;
+
+  // Where a load word goes when the bank returns it
+  typedef struct packed {
+    logic [NVP_LSU_SLOT_W-1:0] slot;
+    logic [NVP_LANE_W-1:0] lane;
+  } nvp_lsu_rtag_t;
+
+  // One word request in a bank queue. The payload is store data or, for a
+  // load, the return tag in its low bits.
+  typedef struct packed {
+    logic we;
+    nvp_lsu_row_t row;
+    logic [31:0] payload;
+  } nvp_lsu_req_t;
+
+  // Every bank has room for the words of a group
+  function automatic logic nvp_lsu_fits(logic [NVP_LANES-1:0] active,
+                                        logic [NVP_LANES-1:0][NVP_TCM_BANK_W-1:0] bank,
+                                        logic [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] free);
+    logic fits;
+    nvp_lsu_count_t need;
+    fits = 1'b1;
+    for (int b = 0; b < NVP_TCM_BANKS; b++) begin
+      need = '0;
+      for (int l = 0; l < NVP_LANES; l++) begin
+        if (active[l] && (bank[l] == NVP_TCM_BANK_W'(b))) begin
+          need = need + 1'b1;
+        end
+      end
+      if (need > free[b]) begin
+        fits = 1'b0;
+      end
+    end
+    return fits;
+  endfunction
+
+endpackage
