@@ -1,0 +1,625 @@
+// Instruction-level reference model of Nyssa-VPU
+#include "nvp_model.h"
+
+#include <cstdio>
+#include <cstdlib>
+
+namespace nvp {
+
+namespace {
+
+using i128 = __int128;
+
+// Instruction word fields
+uint32_t field(uint64_t word, int lo, int width) {
+  return static_cast<uint32_t>((word >> lo) & ((uint64_t{1} << width) - 1));
+}
+
+enum Unit { kCtrl = 0, kMac = 1, kFma = 2, kRot = 3, kPerm = 4, kLsu = 5 };
+
+enum CtrlFunc {
+  kNop = 0, kLoop = 1, kSetvl = 2, kSetmode = 3, kSeta = 4,
+  kSetab = 5, kGeta = 6, kRet = 7, kSync = 8, kAdda = 9
+};
+
+enum MacFunc {
+  kVmul = 0, kVmac = 1, kVmsu = 2, kVmacs = 3, kVmacr = 4, kVmsur = 5, kVrdacc = 6,
+  kVadd = 8, kVsub = 9, kVshl = 10, kVshr = 11, kVseq = 12, kVslt = 13, kVsle = 14,
+  kVmin = 15, kVmax = 16, kVabs = 17, kVand = 18, kVor = 19, kVxor = 20
+};
+
+constexpr uint32_t kVrotk = 0;
+constexpr uint32_t kVbfly = 7;
+
+enum Rounding { kFloor = 0, kHalfUp = 1, kHalfEven = 2, kTowardZero = 3 };
+
+struct Fields {
+  uint32_t unit, func, vd, vs1, vs2, vs3, ar, acc, src;
+  bool rnd_en;
+  uint32_t rnd;
+  bool sat_en, sat, postmod, wb;
+  uint32_t shift;
+  bool q15;
+  uint32_t amode;
+  bool circ;
+  uint32_t log2n;
+  uint32_t imm;
+};
+
+Fields decode(uint64_t word) {
+  Fields f;
+  f.unit = field(word, 61, 3);
+  f.func = field(word, 56, 5);
+  f.vd = field(word, 51, 5);
+  f.vs1 = field(word, 46, 5);
+  f.vs2 = field(word, 41, 5);
+  f.vs3 = field(word, 36, 5);
+  f.ar = field(word, 33, 3);
+  f.acc = field(word, 30, 3);
+  f.src = field(word, 28, 2);
+  f.rnd_en = field(word, 27, 1);
+  f.rnd = field(word, 25, 2);
+  f.sat_en = field(word, 24, 1);
+  f.sat = field(word, 23, 1);
+  f.postmod = field(word, 22, 1);
+  f.wb = field(word, 21, 1);
+  f.shift = field(word, 15, 6);
+  f.q15 = field(word, 14, 1);
+  f.amode = field(word, 12, 2);
+  f.circ = field(word, 11, 1);
+  f.log2n = field(word, 7, 4);
+  f.imm = field(word, 0, 7);
+  return f;
+}
+
+bool mac_uses_b(uint32_t func) { return func != kVabs && func != kVrdacc; }
+
+bool fma_uses_b(uint32_t func) { return func <= 10; }
+
+bool undefined_encoding(const Command& command) {
+  const Fields f = decode(command.instr);
+  if (f.unit >= 6 || f.src == 3 || f.amode == 3) return true;
+
+  // SRC 2 only where a MAC or binary32 function has a b operand
+  bool elem_ok = false;
+  switch (f.unit) {
+    case kCtrl:
+      if (f.func > kAdda) return true;
+      if (f.func == kLoop && (f.imm == 0 || f.imm > 64)) return true;
+      if (f.func == kSetvl) {
+        const uint32_t vl = command.scalar0 & 0x7f;
+        if (vl == 0 || vl > 64) return true;
+      }
+      break;
+    case kMac:
+      if (f.func == 7 || f.func > kVxor) return true;
+      elem_ok = mac_uses_b(f.func);
+      break;
+    case kFma:
+      if (f.func > 14) return true;
+      elem_ok = fma_uses_b(f.func);
+      break;
+    case kRot:
+      if (f.func > 10) return true;
+      if (f.func == kVrotk && (f.log2n == 0 || f.log2n > 12)) return true;
+      break;
+    case kPerm:
+      if (f.func > 11) return true;
+      if (f.func == kVbfly && f.imm > 5) return true;
+      break;
+    case kLsu:
+      if (f.func > 1) return true;
+      if (f.circ && f.amode == 2) return true;
+      break;
+  }
+  return f.src == 2 && !elem_ok;
+}
+
+// Two's complement wrap of x to width bits
+i128 wrap(i128 x, int width) {
+  const i128 one = 1;
+  const i128 mask = (one << width) - 1;
+  i128 low = x & mask;
+  if (low & (one << (width - 1))) low -= (one << width);
+  return low;
+}
+
+i128 round_shift(i128 x, int n, uint32_t mode) {
+  if (n == 0) return x;
+  const i128 one = 1;
+  const i128 floor_q = x >> n;
+  const i128 rem = x - (floor_q << n);
+  const i128 half = one << (n - 1);
+  switch (mode) {
+    case kFloor:
+      return floor_q;
+    case kHalfUp:
+      return rem >= half ? floor_q + 1 : floor_q;
+    case kHalfEven:
+      if (rem > half) return floor_q + 1;
+      if (rem == half) return floor_q + (floor_q & 1);
+      return floor_q;
+    default:
+      return (x < 0 && rem != 0) ? floor_q + 1 : floor_q;
+  }
+}
+
+int32_t sext16(uint32_t value) { return static_cast<int16_t>(value & 0xffff); }
+
+}  // namespace
+
+struct Model::Impl {
+  struct Entry {
+    Command command;
+    bool rejected;
+  };
+
+  struct OpenBody {
+    size_t first;
+    size_t last;
+  };
+
+  // Command stream and static decode
+  std::vector<Entry> entries;
+  std::vector<OpenBody> decode_bodies;
+
+  // Sequencer
+  size_t pc = 0;
+  size_t base = 0;
+  uint32_t skip = 0;
+  std::array<LoopLevel, kLevels> loop{};
+  uint32_t fill = 0;
+  bool filling = false;
+
+  // Control state
+  std::array<Areg, kAregs> areg{};
+  uint32_t mode = 0;
+  uint32_t error = 0;
+  uint32_t flags = 0;
+  std::deque<uint32_t> results;
+  bool stopped = false;
+  uint64_t commits = 0;
+
+  // Data state
+  std::array<std::array<uint32_t, kElems>, kRegs> vregs{};
+  std::array<std::array<i128, 8>, kLanes> acc{};
+  std::vector<uint32_t> tcm = std::vector<uint32_t>(kTcmWords, 0);
+  std::array<std::array<bool, kElems>, kRegs> vreg_written{};
+  std::vector<bool> tcm_written = std::vector<bool>(kTcmWords, false);
+
+  void reset_control();
+  void decode_push(const Command& command);
+  bool step(Committed& out);
+  void run_ctrl(const Fields& f, const Command& command, int position);
+  void run_mac(const Fields& f, const Command& command);
+  bool run_lsu(const Fields& f, const Command& command);
+  uint32_t readout(i128 x, const Fields& f, int width, int fraction);
+  uint32_t saturate(int64_t x, bool sat, int width);
+  uint32_t mac_lane(const Fields& f, uint32_t a, uint32_t b, uint32_t c, i128& acc_value,
+                    bool& writes_vd);
+  uint32_t post_modify(const Areg& reg, uint32_t step, bool circ) const;
+  uint32_t vl() const { return mode & 0x7f; }
+  uint32_t rounding(const Fields& f) const { return f.rnd_en ? f.rnd : (mode >> 7) & 3; }
+  bool saturating(const Fields& f) const { return f.sat_en ? f.sat : ((mode >> 9) & 1); }
+  void write_vreg(uint32_t reg, int elem, uint32_t value) {
+    vregs[reg][elem] = value;
+    vreg_written[reg][elem] = true;
+  }
+};
+
+void Model::Impl::reset_control() {
+  entries.clear();
+  decode_bodies.clear();
+  pc = 0;
+  base = 0;
+  skip = 0;
+  loop = {};
+  fill = 0;
+  filling = false;
+  areg = {};
+  mode = 64 | (kHalfEven << 7) | (1u << 9);
+  error = 0;
+  flags = 0;
+  results.clear();
+  stopped = false;
+  commits = 0;
+}
+
+// Decode checks the static loop structure as commands arrive, so a rejection never depends on
+// the counts.
+void Model::Impl::decode_push(const Command& command) {
+  const size_t index = entries.size();
+  while (!decode_bodies.empty() && decode_bodies.back().last < index) decode_bodies.pop_back();
+
+  uint32_t reject = undefined_encoding(command) ? kErrorUndefined : 0;
+  const Fields f = decode(command.instr);
+  if (!reject && f.unit == kCtrl && f.func == kLoop) {
+    const size_t depth = decode_bodies.size();
+    const size_t end = index + f.imm;
+    if (depth >= kLevels) {
+      reject = kErrorNesting;
+    } else if (depth > 0) {
+      if (end - decode_bodies.front().first >= 64) {
+        reject = kErrorBody;
+      } else if (end > decode_bodies.back().last) {
+        reject = kErrorOverlap;
+      }
+    }
+    if (!reject) decode_bodies.push_back({index + 1, end});
+  }
+  error |= reject;
+  entries.push_back({command, reject != 0});
+}
+
+uint32_t Model::Impl::post_modify(const Areg& reg, uint32_t step, bool circ) const {
+  const uint32_t sum = reg.addr + step;
+  if (!circ) return sum;
+  const int64_t value = static_cast<int64_t>(reg.addr) + static_cast<int32_t>(step);
+  const int64_t base_value = reg.base;
+  const int64_t end = base_value + reg.length;
+  if (value >= end) return static_cast<uint32_t>(value - reg.length);
+  if (value < base_value) return static_cast<uint32_t>(value + reg.length);
+  return static_cast<uint32_t>(value);
+}
+
+uint32_t Model::Impl::saturate(int64_t x, bool sat, int width) {
+  const int64_t high = (int64_t{1} << (width - 1)) - 1;
+  const int64_t low = -(int64_t{1} << (width - 1));
+  const uint32_t mask = width == 32 ? 0xffffffffu : ((1u << width) - 1);
+  if (!sat) return static_cast<uint32_t>(x) & mask;
+  if (x > high) {
+    flags |= kFlagSaturation;
+    return static_cast<uint32_t>(high) & mask;
+  }
+  if (x < low) {
+    flags |= kFlagSaturation;
+    return static_cast<uint32_t>(low) & mask;
+  }
+  return static_cast<uint32_t>(x) & mask;
+}
+
+uint32_t Model::Impl::readout(i128 x, const Fields& f, int width, int fraction) {
+  const i128 shifted = round_shift(x, fraction + static_cast<int>(f.shift), rounding(f));
+  const uint32_t mask = width == 32 ? 0xffffffffu : ((1u << width) - 1);
+  if (!saturating(f)) return static_cast<uint32_t>(shifted) & mask;
+  const i128 high = (i128{1} << (width - 1)) - 1;
+  const i128 low = -(i128{1} << (width - 1));
+  if (shifted > high) {
+    flags |= kFlagSaturation;
+    return static_cast<uint32_t>(high) & mask;
+  }
+  if (shifted < low) {
+    flags |= kFlagSaturation;
+    return static_cast<uint32_t>(low) & mask;
+  }
+  return static_cast<uint32_t>(shifted) & mask;
+}
+
+// One Q31 element or one Q15 half. acc_value is the 80-bit entry or a 40-bit half.
+uint32_t Model::Impl::mac_lane(const Fields& f, uint32_t a_bits, uint32_t b_bits,
+                               uint32_t c_bits, i128& acc_value, bool& writes_vd) {
+  const int width = f.q15 ? 16 : 32;
+  const int fraction = f.q15 ? 15 : 31;
+  const int acc_width = f.q15 ? 40 : 80;
+  const int64_t a = f.q15 ? sext16(a_bits) : static_cast<int32_t>(a_bits);
+  const int64_t b = f.q15 ? sext16(b_bits) : static_cast<int32_t>(b_bits);
+  const int64_t c = f.q15 ? sext16(c_bits) : static_cast<int32_t>(c_bits);
+  const i128 p = static_cast<i128>(a) * b;
+  const uint32_t k = f.q15 ? (b_bits & 0xf) : (b_bits & 0x1f);
+  const uint32_t ones = f.q15 ? 0xffffu : 0xffffffffu;
+  const bool sat = saturating(f);
+  writes_vd = true;
+
+  switch (f.func) {
+    case kVmul:
+      return readout(p, f, width, fraction);
+    case kVmac:
+    case kVmsu:
+    case kVmacs:
+    case kVmacr:
+    case kVmsur: {
+      const i128 scaled_c = static_cast<i128>(c) << fraction;
+      if (f.func == kVmac) acc_value = wrap(acc_value + p, acc_width);
+      if (f.func == kVmsu) acc_value = wrap(acc_value - p, acc_width);
+      if (f.func == kVmacs) acc_value = wrap(p, acc_width);
+      if (f.func == kVmacr) acc_value = wrap(scaled_c + p, acc_width);
+      if (f.func == kVmsur) acc_value = wrap(scaled_c - p, acc_width);
+      writes_vd = f.wb;
+      return f.wb ? readout(acc_value, f, width, fraction) : 0;
+    }
+    case kVrdacc:
+      return readout(acc_value, f, width, fraction);
+    case kVadd:
+      return saturate(a + b, sat, width);
+    case kVsub:
+      return saturate(a - b, sat, width);
+    case kVshl:
+      return saturate(a * (int64_t{1} << k), sat, width);
+    case kVshr:
+      return saturate(static_cast<int64_t>(round_shift(a, k, rounding(f))), sat, width);
+    case kVseq:
+      return a == b ? ones : 0;
+    case kVslt:
+      return a < b ? ones : 0;
+    case kVsle:
+      return a <= b ? ones : 0;
+    case kVmin:
+      return static_cast<uint32_t>(a < b ? a : b) & ones;
+    case kVmax:
+      return static_cast<uint32_t>(a > b ? a : b) & ones;
+    case kVabs:
+      return saturate(a < 0 ? -a : a, sat, width);
+    case kVand:
+      return (a_bits & b_bits) & ones;
+    case kVor:
+      return (a_bits | b_bits) & ones;
+    default:
+      return (a_bits ^ b_bits) & ones;
+  }
+}
+
+void Model::Impl::run_mac(const Fields& f, const Command& command) {
+  // The element operand is read once, before any element of this instruction writes VD, and
+  // its index may lie at or above VL
+  uint32_t scalar = command.scalar0;
+  if (f.src == 2) {
+    Areg& reg = areg[f.ar];
+    const uint32_t vreg = (f.vs2 + ((reg.addr >> 6) & 3)) & 31;
+    scalar = vregs[vreg][reg.addr & 63];
+    if (f.postmod) reg.addr = post_modify(reg, command.scalar1, f.circ);
+  }
+
+  const uint32_t length = vl();
+  for (uint32_t i = 0; i < length; ++i) {
+    const uint32_t a = vregs[f.vs1][i];
+    const uint32_t b = f.src == 0 ? vregs[f.vs2][i] : scalar;
+    const uint32_t c = vregs[f.vs3][i];
+    const int lane = static_cast<int>(i % kLanes);
+    const int group = static_cast<int>(i / kLanes);
+    i128& entry = acc[lane][(f.acc + group) % 8];
+    bool writes_vd = true;
+    uint32_t result;
+    if (!f.q15) {
+      result = mac_lane(f, a, b, c, entry, writes_vd);
+    } else {
+      i128 low = wrap(entry, 40);
+      i128 high = wrap(entry >> 40, 40);
+      const uint32_t result_low = mac_lane(f, a & 0xffff, b & 0xffff, c & 0xffff, low, writes_vd);
+      const uint32_t result_high = mac_lane(f, a >> 16, b >> 16, c >> 16, high, writes_vd);
+      const i128 mask40 = (i128{1} << 40) - 1;
+      entry = wrap(((high & mask40) << 40) | (low & mask40), 80);
+      result = (result_high << 16) | (result_low & 0xffff);
+    }
+    if (writes_vd) write_vreg(f.vd, static_cast<int>(i), result);
+  }
+}
+
+bool Model::Impl::run_lsu(const Fields& f, const Command& command) {
+  const Areg reg = areg[f.ar];
+  const uint32_t length = vl();
+  const int64_t stride = f.amode == 0 ? 4 : static_cast<int32_t>(command.scalar0);
+
+  // Addresses and checks of every element before any data moves
+  std::array<uint32_t, kElems> address{};
+  for (uint32_t i = 0; i < length; ++i) {
+    uint32_t a;
+    if (f.amode == 2) {
+      a = reg.addr + vregs[f.vs2][i];
+    } else if (f.circ) {
+      const int64_t offset = static_cast<int64_t>(reg.addr) - reg.base + stride * i;
+      const int64_t len = reg.length;
+      const int64_t wrapped = len > 0 ? ((offset % len) + len) % len : offset;
+      a = static_cast<uint32_t>(reg.base + wrapped);
+    } else {
+      a = static_cast<uint32_t>(reg.addr + stride * static_cast<int64_t>(i));
+    }
+    address[i] = a;
+
+    const char* failure = nullptr;
+    if (a & 3) failure = "alignment";
+    if (!failure && a >= 4u * kTcmWords) failure = "range";
+    if (!failure && f.circ) {
+      const int64_t magnitude = stride < 0 ? -stride : stride;
+      const bool inside = reg.addr >= reg.base &&
+                          static_cast<uint64_t>(reg.addr) <
+                              static_cast<uint64_t>(reg.base) + reg.length;
+      if (8 * magnitude > reg.length || !inside) failure = "circular bound";
+    }
+    if (failure) {
+      std::fprintf(stderr, "nvp model: %s at element %u address 0x%08x, unit stopped\n",
+                   failure, i, a);
+      stopped = true;
+      return false;
+    }
+  }
+
+  // Element order, so the higher of two elements on one word wins
+  for (uint32_t i = 0; i < length; ++i) {
+    const uint32_t word = address[i] >> 2;
+    if (f.func == 0) {
+      vregs[f.vd][i] = tcm[word];
+      vreg_written[f.vd][i] = tcm_written[word];
+    } else {
+      tcm[word] = vregs[f.vs1][i];
+      tcm_written[word] = vreg_written[f.vs1][i];
+    }
+  }
+
+  if (f.postmod) areg[f.ar].addr = post_modify(reg, command.scalar1, f.circ);
+  return true;
+}
+
+void Model::Impl::run_ctrl(const Fields& f, const Command& command, int position) {
+  Areg& reg = areg[f.ar];
+  switch (f.func) {
+    case kLoop: {
+      const uint32_t count = command.scalar0 & 0xffff;
+      if (count == 0) {
+        skip = f.imm;
+        break;
+      }
+      int level = 0;
+      while (level < kLevels && loop[level].active) ++level;
+      if (level == 0) {
+        base = pc + 1;
+        fill = 0;
+        filling = true;
+        loop[0] = {true, 0, f.imm - 1, count};
+      } else {
+        loop[level] = {true, static_cast<uint32_t>(position + 1),
+                       static_cast<uint32_t>(position) + f.imm, count};
+      }
+      break;
+    }
+    case kSetvl:
+      mode = (mode & ~0x7fu) | (command.scalar0 & 0x7f);
+      break;
+    case kSetmode:
+      mode = (mode & 0x7f) | (command.scalar0 & 0x7f80);
+      break;
+    case kSeta:
+      reg.addr = command.scalar0;
+      if (f.postmod) reg.addr = post_modify(reg, command.scalar1, f.circ);
+      break;
+    case kSetab:
+      reg.base = command.scalar0;
+      reg.length = command.scalar1;
+      break;
+    case kGeta:
+      results.push_back(reg.addr);
+      if (f.postmod) reg.addr = post_modify(reg, command.scalar1, f.circ);
+      break;
+    case kRet:
+      results.push_back(command.scalar0);
+      break;
+    case kAdda:
+      reg.addr = post_modify(reg, command.scalar1, f.circ);
+      break;
+    default:
+      break;
+  }
+}
+
+bool Model::Impl::step(Committed& out) {
+  if (stopped || pc >= entries.size()) return false;
+  const Entry& entry = entries[pc];
+  const Command command = entry.command;
+  const Fields f = decode(command.instr);
+  const bool in_body = loop[0].active;
+  const int position = in_body ? static_cast<int>(pc - base) : -1;
+
+  // Rejected commands and skipped body entries commit as NOPs
+  bool executes = !entry.rejected;
+  if (skip > 0) {
+    executes = false;
+    --skip;
+  }
+
+  if (executes) {
+    switch (f.unit) {
+      case kCtrl:
+        run_ctrl(f, command, position);
+        break;
+      case kMac:
+        run_mac(f, command);
+        break;
+      case kLsu:
+        if (!run_lsu(f, command)) return false;
+        break;
+      default:
+        std::fprintf(stderr,
+                     "nvp model: unit %u function %u is not supported (binary32, rotator and "
+                     "permute are not modelled), instruction 0x%016llx\n",
+                     f.unit, f.func, static_cast<unsigned long long>(command.instr));
+        std::abort();
+    }
+  }
+
+  // Loop sequencing
+  size_t next = pc + 1;
+  if (in_body) {
+    if (filling && static_cast<uint32_t>(position) + 1 > fill) fill = position + 1;
+    for (int level = kLevels - 1; level >= 0; --level) {
+      if (!loop[level].active) continue;
+      if (loop[level].last != static_cast<uint32_t>(position)) break;
+      --loop[level].remaining;
+      if (level == 0) filling = false;
+      if (loop[level].remaining > 0) {
+        next = base + loop[level].start;
+        break;
+      }
+      loop[level].active = false;
+      if (level == 0) fill = 0;
+    }
+  }
+  pc = next;
+  ++commits;
+
+  out.instr = executes ? command.instr : 0;
+  out.loop = loop;
+  out.fill = fill;
+  out.filling = filling;
+  out.areg = areg;
+  out.mode = mode;
+  return true;
+}
+
+Model::Model() : impl_(new Impl) { impl_->reset_control(); }
+
+Model::~Model() { delete impl_; }
+
+void Model::reset() { impl_->reset_control(); }
+
+void Model::push(const Command& command) { impl_->decode_push(command); }
+
+bool Model::commit(Committed& out) { return impl_->step(out); }
+
+bool Model::pop_result(uint32_t& value) {
+  if (impl_->results.empty()) return false;
+  value = impl_->results.front();
+  impl_->results.pop_front();
+  return true;
+}
+
+uint32_t Model::vreg(int reg, int elem) const { return impl_->vregs[reg][elem]; }
+
+void Model::set_vreg(int reg, int elem, uint32_t value) { impl_->write_vreg(reg, elem, value); }
+
+uint32_t Model::tcm(uint32_t word) const { return impl_->tcm[word]; }
+
+void Model::set_tcm(uint32_t word, uint32_t value) {
+  impl_->tcm[word] = value;
+  impl_->tcm_written[word] = true;
+}
+
+uint32_t Model::error_bits() const { return impl_->error; }
+
+uint32_t Model::flag_bits() const { return impl_->flags; }
+
+uint32_t Model::mode() const { return impl_->mode; }
+
+void Model::set_mode(uint32_t mode) { impl_->mode = mode & 0x7fff; }
+
+Areg Model::areg(int index) const { return impl_->areg[index]; }
+
+void Model::accumulator(int vec, int elem, uint64_t& low, uint16_t& high) const {
+  const i128 value = impl_->acc[elem % kLanes][(vec + elem / kLanes) % 8];
+  low = static_cast<uint64_t>(value);
+  high = static_cast<uint16_t>(static_cast<uint64_t>(value >> 64));
+}
+
+bool Model::vreg_defined(int reg, int elem) const { return impl_->vreg_written[reg][elem]; }
+
+bool Model::tcm_defined(uint32_t word) const { return impl_->tcm_written[word]; }
+
+void Model::clear_errors(uint32_t bits) { impl_->error &= ~bits; }
+
+void Model::clear_flags(uint32_t bits) { impl_->flags &= ~bits; }
+
+bool Model::stopped() const { return impl_->stopped; }
+
+uint64_t Model::commits() const { return impl_->commits; }
+
+size_t Model::pending_results() const { return impl_->results.size(); }
+
+}  // namespace nvp

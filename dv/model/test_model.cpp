@@ -1,0 +1,879 @@
+// Self-test of the reference model against values worked by hand from the specification
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <string>
+#include <vector>
+
+#include "nvp_asm.h"
+#include "nvp_model.h"
+#include "programs.h"
+
+using namespace nvp;
+
+namespace {
+
+int failures = 0;
+int checks = 0;
+
+void check(bool ok, const std::string& what) {
+  ++checks;
+  if (!ok) {
+    ++failures;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+void check_eq(uint64_t got, uint64_t expected, const std::string& what) {
+  ++checks;
+  if (got != expected) {
+    ++failures;
+    std::printf("FAIL %s: got 0x%llx, expected 0x%llx\n", what.c_str(),
+                static_cast<unsigned long long>(got), static_cast<unsigned long long>(expected));
+  }
+}
+
+// Pushes and commits everything, returns the results and the commit count
+std::vector<uint32_t> run(Model& model, const std::vector<Command>& commands,
+                          std::vector<Committed>* trace = nullptr) {
+  for (const auto& command : commands) model.push(command);
+  Committed committed;
+  while (model.commit(committed)) {
+    if (trace) trace->push_back(committed);
+  }
+  std::vector<uint32_t> results;
+  uint32_t value;
+  while (model.pop_result(value)) results.push_back(value);
+  return results;
+}
+
+std::vector<uint32_t> run_program(Model& model, const Program& program) {
+  load_image(model, program);
+  return run(model, program.commands);
+}
+
+void check_results(const std::vector<uint32_t>& got, const std::vector<uint32_t>& expected,
+                   const std::string& what) {
+  check_eq(got.size(), expected.size(), what + " result count");
+  for (size_t i = 0; i < got.size() && i < expected.size(); ++i) {
+    check_eq(got[i], expected[i], what + " result " + std::to_string(i));
+  }
+}
+
+const Program& find_program(const std::vector<Program>& programs, const std::string& name) {
+  for (const Program& program : programs) {
+    if (program.name == name) return program;
+  }
+  std::printf("FAIL no directed program %s\n", name.c_str());
+  std::exit(1);
+}
+
+// Q31 readout with no extra shift, half-even and saturating (the reset mode)
+uint32_t q31_readout(__int128 x) {
+  __int128 quotient = x >> 31;
+  const __int128 remainder = x - (quotient << 31);
+  const __int128 half = __int128{1} << 30;
+  if (remainder > half || (remainder == half && (quotient & 1))) ++quotient;
+  if (quotient > INT32_MAX) quotient = INT32_MAX;
+  if (quotient < INT32_MIN) quotient = INT32_MIN;
+  return static_cast<uint32_t>(static_cast<int32_t>(quotient));
+}
+
+__int128 product(uint32_t a, uint32_t b) {
+  return static_cast<__int128>(static_cast<int32_t>(a)) * static_cast<int32_t>(b);
+}
+
+MacOptions rounding(int rnd, int sat, bool q15 = false) {
+  MacOptions options;
+  options.rnd = rnd;
+  options.sat = sat;
+  options.q15 = q15;
+  return options;
+}
+
+// Ties of a right shift by 31 in every rounding mode
+void test_rounding() {
+  // a * 0.5 read out at Q31 is a / 2
+  const int32_t inputs[] = {1, -1, 3, -3, 2, 5, -5};
+  const int32_t expected[4][7] = {
+      {0, -1, 1, -2, 1, 2, -3},   // floor
+      {1, 0, 2, -1, 1, 3, -2},    // half up
+      {0, 0, 2, -2, 1, 2, -2},    // half even
+      {0, 0, 1, -1, 1, 2, -2}};   // toward zero
+  for (int rnd = 0; rnd < 4; ++rnd) {
+    Model model;
+    for (int i = 0; i < 7; ++i) model.set_vreg(1, i, static_cast<uint32_t>(inputs[i]));
+    run(model, {setvl(7), vmul(2, 1, 0, kSrcScalar, 0x40000000, rounding(rnd, 1))});
+    for (int i = 0; i < 7; ++i) {
+      check_eq(model.vreg(2, i), static_cast<uint32_t>(expected[rnd][i]),
+               "q31 tie rnd " + std::to_string(rnd) + " element " + std::to_string(i));
+    }
+    check_eq(model.flag_bits(), 0, "no saturation on ties");
+  }
+
+  // Q15 halves: low 1 * 0.5, high -3 * 0.5
+  for (int rnd = 0; rnd < 4; ++rnd) {
+    Model model;
+    model.set_vreg(1, 0, 0xfffd0001);
+    run(model, {setvl(1), vmul(2, 1, 0, kSrcScalar, 0x40004000, rounding(rnd, 1, true))});
+    const uint32_t low[] = {0, 1, 0, 0};
+    const uint32_t high[] = {0xfffe, 0xffff, 0xfffe, 0xffff};
+    check_eq(model.vreg(2, 0), high[rnd] << 16 | low[rnd], "q15 tie rnd " + std::to_string(rnd));
+  }
+
+  // Readout shift: acc = 12 * 2^31 read with SHIFT 3 is 1.5
+  for (int rnd = 0; rnd < 4; ++rnd) {
+    Model model;
+    model.set_vreg(1, 0, 12);
+    model.set_vreg(1, 1, static_cast<uint32_t>(-12));
+    MacOptions options = rounding(rnd, 1);
+    options.shift = 3;
+    run(model, {setvl(2), vmacs(0, 1, 0, 0, kSrcScalar, 0x7fffffff),
+                vmacr(0, 0, 0, 1, 0, kSrcScalar, 0), vrdacc(3, 0, options)});
+    const int32_t positive[] = {1, 2, 2, 1};
+    const int32_t negative[] = {-2, -1, -2, -1};
+    check_eq(model.vreg(3, 0), static_cast<uint32_t>(positive[rnd]), "shift 3 tie +");
+    check_eq(model.vreg(3, 1), static_cast<uint32_t>(negative[rnd]), "shift 3 tie -");
+  }
+
+  // VSHR by 2 of 6 and -6 (1.5 and -1.5)
+  for (int rnd = 0; rnd < 4; ++rnd) {
+    Model model;
+    model.set_vreg(1, 0, 6);
+    model.set_vreg(1, 1, static_cast<uint32_t>(-6));
+    run(model, {setvl(2), valu(kVshr, 2, 1, 0, kSrcScalar, 2, rounding(rnd, 1))});
+    const int32_t positive[] = {1, 2, 2, 1};
+    const int32_t negative[] = {-2, -1, -2, -1};
+    check_eq(model.vreg(2, 0), static_cast<uint32_t>(positive[rnd]), "vshr tie +");
+    check_eq(model.vreg(2, 1), static_cast<uint32_t>(negative[rnd]), "vshr tie -");
+  }
+
+  // Mode register supplies the rounding when RND_EN is clear
+  {
+    Model model;
+    model.set_vreg(1, 0, 3);
+    run(model, {setvl(1), setmode(mode_bits(kFloor, true)),
+                vmul(2, 1, 0, kSrcScalar, 0x40000000), setmode(mode_bits(kHalfUp, true)),
+                vmul(3, 1, 0, kSrcScalar, 0x40000000)});
+    check_eq(model.vreg(2, 0), 1, "mode floor");
+    check_eq(model.vreg(3, 0), 2, "mode half up");
+    check_eq(model.mode() & 0x7f, 1, "SETMODE keeps VL");
+  }
+}
+
+void test_saturation() {
+  // -1 * -1 reads out as 2^31
+  for (int sat = 0; sat < 2; ++sat) {
+    Model model;
+    model.set_vreg(1, 0, 0x80000000);
+    model.set_vreg(1, 1, 0x7fffffff);
+    model.set_vreg(1, 2, 0x80000001);
+    run(model, {setvl(3), vmul(2, 1, 1, kSrcVector, 0, rounding(kHalfEven, sat)),
+                valu(kVadd, 3, 1, 1, kSrcVector, 0, rounding(kHalfEven, sat)),
+                vabs(4, 1, rounding(kHalfEven, sat))});
+    check_eq(model.vreg(2, 0), sat ? 0x7fffffff : 0x80000000, "vmul -1*-1");
+    check_eq(model.vreg(2, 1), 0x7ffffffe, "vmul max*max");
+    check_eq(model.vreg(3, 0), sat ? 0x80000000 : 0, "vadd min+min");
+    check_eq(model.vreg(3, 1), sat ? 0x7fffffff : 0xfffffffe, "vadd max+max");
+    check_eq(model.vreg(4, 0), sat ? 0x7fffffff : 0x80000000, "vabs min");
+    check_eq(model.vreg(4, 2), 0x7fffffff, "vabs min+1");
+    check_eq(model.flag_bits(), sat ? kFlagSaturation : 0, "saturation flag");
+  }
+
+  // Exactly at the limit sets no flag
+  {
+    Model model;
+    model.set_vreg(1, 0, 0x40000000);
+    model.set_vreg(2, 0, 0x3fffffff);
+    run(model, {setvl(1), valu(kVadd, 3, 1, 2, kSrcVector, 0, rounding(kHalfEven, 1)),
+                valu(kVshl, 4, 1, 0, kSrcScalar, 1, rounding(kHalfEven, 1))});
+    check_eq(model.vreg(3, 0), 0x7fffffff, "vadd to max");
+    check_eq(model.flag_bits(), kFlagSaturation, "vshl 0.5 * 2 saturates");
+    check_eq(model.vreg(4, 0), 0x7fffffff, "vshl saturated");
+  }
+
+  // Q15 halves saturate on their own
+  {
+    Model model;
+    model.set_vreg(1, 0, 0x80001234);
+    run(model, {setvl(1), vmul(2, 1, 1, kSrcVector, 0, rounding(kHalfEven, 1, true)),
+                valu(kVsub, 3, 1, 0, kSrcScalar, 0x00010000, rounding(kHalfEven, 0, true))});
+    const uint32_t low = static_cast<uint32_t>((0x1234 * 0x1234 + (1 << 14)) >> 15);
+    check_eq(model.vreg(2, 0), 0x7fff0000 | low, "q15 vmul halves");
+    check_eq(model.vreg(3, 0), 0x7fff1234, "q15 vsub wraps high half");
+  }
+}
+
+void test_accumulators() {
+  // 2^62 into the 80-bit entry, then below zero
+  {
+    Model model;
+    model.set_vreg(1, 0, 0x80000000);
+    run(model, {setvl(1), vmacs(0, 1, 1, 2, kSrcVector), vmsu(0, 1, 1, 2, kSrcVector),
+                vmsu(0, 1, 1, 2, kSrcVector)});
+    uint64_t low;
+    uint16_t high;
+    model.accumulator(2, 0, low, high);
+    check_eq(low, 0xc000000000000000ull, "acc low after -2^62");
+    check_eq(high, 0xffff, "acc sign extension");
+  }
+
+  // Wrap modulo 2^80: 2^79 - 2^62 plus 2^62 is -2^79
+  {
+    Model model;
+    model.set_vreg(1, 0, 0x80000000);
+    model.set_vreg(3, 0, 0x80000000);
+    std::vector<Command> program = {setvl(1), vmacs(0, 1, 1, 0, kSrcVector)};
+    for (int i = 0; i < 131071; ++i) program.push_back(vmac(0, 1, 1, 0, kSrcVector));
+    uint64_t low;
+    uint16_t high;
+    run(model, program);
+    model.accumulator(0, 0, low, high);
+    check_eq(high, 0x8000, "acc wraps to -2^79");
+    check_eq(low, 0, "acc wraps, low bits");
+  }
+
+  // Entry (a+g) mod 8: accumulator 1 at VL 8 is group 1 of accumulator 0
+  {
+    Model model;
+    for (int i = 0; i < 64; ++i) model.set_vreg(1, i, static_cast<uint32_t>(i * 1000));
+    MacOptions wb;
+    wb.wb = true;
+    run(model, {setvl(8), vmacs(0, 1, 0, 1, kSrcScalar, 0x7fffffff), setvl(64),
+                vmacs(0, 1, 0, 0, kSrcScalar, 0), setvl(8),
+                vmac(4, 1, 0, 1, kSrcScalar, 0x40000000, wb), setvl(16), vrdacc(5, 0)});
+    check_eq(model.vreg(4, 3), 1500, "acc 1 after reset by acc 0");
+    check_eq(model.vreg(5, 8 + 3), 1500, "acc 0 group 1 is acc 1 group 0");
+    check_eq(model.vreg(5, 3), 0, "acc 0 group 0");
+  }
+
+  // VMACR and VMSUR start from c
+  {
+    Model model;
+    model.set_vreg(1, 0, 0x20000000);
+    model.set_vreg(2, 0, 0x10000000);
+    MacOptions wb;
+    wb.wb = true;
+    run(model, {setvl(1), vmacr(3, 1, 1, 2, 0, kSrcVector, 0, wb),
+                vmsur(4, 1, 1, 2, 1, kSrcVector, 0, wb)});
+    check_eq(model.vreg(3, 0), 0x10000000 + 0x08000000, "vmacr 0.125 + 0.0625");
+    check_eq(model.vreg(4, 0), 0x10000000 - 0x08000000, "vmsur");
+  }
+
+  // Q15 halves wrap at 2^40 on their own: 512 times 2^30 in the low half
+  {
+    Model model;
+    model.set_vreg(1, 0, 0x00008000);
+    model.set_vreg(2, 0, 0x00018000);
+    std::vector<Command> program = {setvl(1)};
+    MacOptions q15;
+    q15.q15 = true;
+    program.push_back(vmacs(0, 1, 2, 4, kSrcVector, 0, q15));
+    for (int i = 0; i < 511; ++i) program.push_back(vmac(0, 1, 2, 4, kSrcVector, 0, q15));
+    run(model, program);
+    uint64_t low;
+    uint16_t high;
+    model.accumulator(4, 0, low, high);
+    check_eq(low & 0xffffffffffull, 0x8000000000ull, "q15 low half wraps to -2^39");
+    check_eq((low >> 40) | uint64_t{high} << 24, 0, "q15 high half untouched");
+  }
+
+  // VMAC without WB leaves VD alone
+  {
+    Model model;
+    model.set_vreg(7, 0, 0x1234);
+    run(model, {setvl(1), vmacs(7, 7, 0, 0, kSrcScalar, 5)});
+    check_eq(model.vreg(7, 0), 0x1234, "no write without WB");
+  }
+}
+
+void test_functions() {
+  Model model;
+  model.set_vreg(1, 0, 5);
+  model.set_vreg(1, 1, 0xfffffffb);
+  model.set_vreg(2, 0, 0xfffffffb);
+  model.set_vreg(2, 1, 0xfffffffb);
+  model.set_vreg(1, 2, 0x0005fffb);
+  model.set_vreg(2, 2, 0xfffb0005);
+  std::vector<Command> program = {setvl(3)};
+  const uint32_t functions[] = {kVseq, kVslt, kVsle, kVmin, kVmax, kVand, kVor, kVxor};
+  for (uint32_t i = 0; i < 8; ++i) program.push_back(valu(functions[i], 10 + i, 1, 2, 0));
+  MacOptions q15;
+  q15.q15 = true;
+  program.push_back(valu(kVslt, 20, 1, 2, kSrcVector, 0, q15));
+  program.push_back(valu(kVmax, 21, 1, 2, kSrcVector, 0, q15));
+  run(model, program);
+  check_eq(model.vreg(10, 0), 0, "vseq");
+  check_eq(model.vreg(10, 1), 0xffffffff, "vseq equal");
+  check_eq(model.vreg(11, 0), 0, "vslt");
+  check_eq(model.vreg(11, 2), 0, "vslt q31 whole word");
+  check_eq(model.vreg(12, 1), 0xffffffff, "vsle equal");
+  check_eq(model.vreg(13, 0), 0xfffffffb, "vmin");
+  check_eq(model.vreg(14, 0), 5, "vmax");
+  check_eq(model.vreg(15, 0), 5 & 0xfffffffb, "vand");
+  check_eq(model.vreg(16, 0), 0xffffffff, "vor");
+  check_eq(model.vreg(17, 0), 5 ^ 0xfffffffb, "vxor");
+  check_eq(model.vreg(20, 2), 0x0000ffff, "q15 vslt per half");
+  check_eq(model.vreg(21, 2), 0x00050005, "q15 vmax per half");
+}
+
+void test_product_shift() {
+  // VMUL reads out with SHIFT too, and VSHL takes only b[4:0]
+  Model model;
+  model.set_vreg(1, 0, 0x40000000);
+  model.set_vreg(1, 1, 0x00050003);
+  MacOptions shifted = rounding(kHalfUp, 1);
+  shifted.shift = 2;
+  MacOptions q15 = rounding(kHalfEven, 1, true);
+  run(model, {setvl(1), vmul(2, 1, 0, kSrcScalar, 0x40000000, shifted),
+              valu(kVshl, 3, 1, 0, kSrcScalar, 0xffffffe1), setvl(2),
+              valu(kVshl, 4, 1, 0, kSrcScalar, 0x00120011, q15)});
+  check_eq(model.vreg(2, 0), 0x08000000, "vmul 0.25 with shift 2");
+  check_eq(model.vreg(3, 0), 0x7fffffff, "vshl by 1 from 0xffffffe1");
+  check_eq(model.vreg(4, 1), 0x00140006, "q15 vshl per half, k from b[3:0]");
+}
+
+void test_element_operand() {
+  // a5 = 0x54: register VS2 + 1, element 20, read before VD changes
+  Model model;
+  for (int i = 0; i < 64; ++i) {
+    model.set_vreg(1, i, 0x40000000);
+    model.set_vreg(3, i, static_cast<uint32_t>(2 * i));
+  }
+  MacOptions options;
+  options.ar = 5;
+  run(model, {setvl(64), seta(5, 0x54), vmul(3, 1, 2, kSrcElement, 0, options)});
+  check_eq(model.vreg(3, 0), 20, "element operand");
+  check_eq(model.vreg(3, 63), 20, "element operand read once");
+
+  // The register number wraps at 32
+  Model wrap_model;
+  wrap_model.set_vreg(1, 0, 0x40000000);
+  wrap_model.set_vreg(0, 63, 8);
+  MacOptions wrap_options;
+  wrap_options.ar = 1;
+  run(wrap_model, {setvl(1), seta(1, 0xff), vmul(4, 1, 29, kSrcElement, 0, wrap_options)});
+  check_eq(wrap_model.vreg(4, 0), 4, "element register wraps");
+}
+
+MacOptions element_step(uint32_t ar, int32_t step, bool circ) {
+  MacOptions options;
+  options.ar = ar;
+  options.postmod = true;
+  options.circ = circ;
+  options.step = step;
+  return options;
+}
+
+// VADD from a zero vector copies the element operand, so every read shows its address
+void test_element_postmod() {
+  Model model;
+  for (int i = 0; i < 64; ++i) {
+    model.set_vreg(0, i, 0x00a00000u | i);
+    model.set_vreg(31, i, 0x31000000u | i);
+    model.set_vreg(30, i, 0x30000000u | i);
+    model.set_vreg(5, i, 0);
+    model.set_vreg(2, i, 7);
+  }
+  std::vector<Committed> trace;
+  auto results = run(model, {setvl(4), setab(4, 0x70, 0x30), seta(4, 0x9c),
+                             valu(kVadd, 20, 5, 30, kSrcElement, 0, element_step(4, 5, true)),
+                             valu(kVadd, 21, 5, 30, kSrcElement, 0, element_step(4, 5, true)),
+                             valu(kVadd, 22, 5, 30, kSrcElement, 0, element_step(4, -0x30, true)),
+                             valu(kVadd, 23, 5, 30, kSrcElement, 0, element_step(4, -7, true)),
+                             valu(kVadd, 24, 5, 30, kSrcElement, 0, element_step(4, 0x30, true)),
+                             valu(kVadd, 25, 5, 2, kSrcVector, 0, element_step(4, 0x100, false)),
+                             valu(kVadd, 26, 5, 0, kSrcScalar, 9, element_step(4, 0x100, true)),
+                             geta(4), seta(5, 0x3e),
+                             vmul(27, 5, 30, kSrcElement, 0, element_step(5, 0x40, false)),
+                             geta(5)},
+                     &trace);
+  check_results(results, {0x9f, 0x7e}, "element post-modify");
+
+  // 0x9c is v0 element 28 (v30 + 2 wraps), then 0x71 and 0x76 are v31 elements 49 and 54
+  check_eq(model.vreg(20, 3), 0x00a0001c, "element from 0x9c");
+  check_eq(trace[3].areg[4].addr, 0x71, "0x9c + 5 wraps to 0x71");
+  check_eq(model.vreg(21, 0), 0x31000031, "element from 0x71");
+  check_eq(trace[4].areg[4].addr, 0x76, "0x71 + 5");
+  check_eq(model.vreg(22, 0), 0x31000036, "element from 0x76");
+  check_eq(trace[5].areg[4].addr, 0x76, "step of -LENGTH comes back");
+  check_eq(model.vreg(23, 0), 0x31000036, "element from 0x76 again");
+  check_eq(trace[6].areg[4].addr, 0x9f, "0x76 - 7 wraps up to 0x9f");
+  check_eq(model.vreg(24, 0), 0x00a0001f, "element from 0x9f");
+  check_eq(trace[7].areg[4].addr, 0x9f, "step of +LENGTH comes back");
+  check_eq(trace[8].areg[4].addr, 0x9f, "SRC 0 ignores POSTMOD");
+  check_eq(trace[9].areg[4].addr, 0x9f, "SRC 1 ignores POSTMOD");
+  check_eq(model.vreg(25, 0), 7, "SRC 0 operand");
+  check_eq(model.vreg(26, 0), 9, "SRC 1 operand");
+  check_eq(model.vreg(27, 0), 0, "0 times v30 element 62");
+  check_eq(model.areg(5).addr, 0x7e, "linear element post-modify");
+
+  // Element 62 above VL 4 is read all the same
+  Model above;
+  above.set_vreg(1, 0, 0x40000000);
+  above.set_vreg(3, 62, 0x00001000);
+  run(above, {setvl(1), seta(2, 0x3e), vmul(4, 1, 3, kSrcElement, 0, element_step(2, 1, false))});
+  check_eq(above.vreg(4, 0), 0x800, "element index above VL");
+  check_eq(above.areg(2).addr, 0x3f, "post-modify after the read");
+}
+
+void test_memory() {
+  Model model;
+  for (uint32_t word = 0x400; word < 0x500; ++word) model.set_tcm(word, word);
+  for (int i = 0; i < 64; ++i) model.set_vreg(9, i, static_cast<uint32_t>(i * 4 - 8));
+  for (int i = 0; i < 64; ++i) model.set_vreg(2, i, 0xdead0000 + i);
+
+  // 12 words at 0x1000, X at word 10: 10 11 0 1 2 ...
+  run(model, {setvl(64), setab(1, 0x1000, 48), seta(1, 0x1028),
+              vld(1, 1, kUnitStride, true, true, 8), setvl(4),
+              vld(2, 1, kStrided, true, true, -48, -4), seta(2, 0x1100),
+              vld(3, 2, kIndexed, false, false, 0, 0, 9), setvl(3),
+              vst(2, 2, kStrided, false, true, 16, -4)});
+  check_eq(model.vreg(1, 0), 0x40a, "circular element 0");
+  check_eq(model.vreg(1, 1), 0x40b, "circular element 1");
+  check_eq(model.vreg(1, 2), 0x400, "circular wrap in group");
+  check_eq(model.vreg(1, 63), 0x400 + (10 + 63) % 12, "circular element 63");
+  check_eq(model.areg(1).addr, 0x1000, "circular post-modify wraps");
+  // From 0x1000 backwards by 4: offsets 0, 44, 40, 36
+  check_eq(model.vreg(2, 0), 0x400, "strided circular 0");
+  check_eq(model.vreg(2, 1), 0x40b, "strided circular 1");
+  check_eq(model.vreg(2, 3), 0x409, "strided circular 3");
+  check_eq(model.vreg(2, 4), 0xdead0004, "VL masks the load");
+  check_eq(model.areg(1).addr, 0x1000, "post-modify by -LENGTH");
+  check_eq(model.vreg(3, 0), 0x43e, "indexed negative offset");
+  check_eq(model.vreg(3, 3), 0x441, "indexed");
+  check_eq(model.tcm(0x440), 0x400, "strided store element 0");
+  check_eq(model.tcm(0x43f), 0x40b, "strided store element 1");
+  check_eq(model.tcm(0x43e), 0x40a, "strided store element 2");
+  check_eq(model.tcm(0x43d), 0x43d, "store masked by VL");
+  check_eq(model.areg(2).addr, 0x1110, "linear post-modify");
+  check(!model.stopped(), "legal accesses");
+
+  // A misaligned group stops the unit in front of the load
+  Model bad;
+  Committed committed;
+  bad.push(seta(0, 0x102));
+  bad.push(vld(1, 0));
+  bad.push(ret(1));
+  check(bad.commit(committed), "seta commits");
+  check(!bad.commit(committed), "misaligned load does not commit");
+  check(bad.stopped(), "unit stopped");
+
+  // A buffer too short for the stride
+  Model bound;
+  bound.push(setab(0, 0, 28));
+  bound.push(vld(1, 0, kUnitStride, true));
+  check(bound.commit(committed) && !bound.commit(committed), "circular bound");
+}
+
+void test_control() {
+  Model model;
+  auto results = run(model, {setab(2, 0x100, 0x40), seta(2, 0x13c, true, 8, true),
+                             geta(2, true, -0x10, true), adda(2, -0x40, true), geta(2),
+                             ret(0xabcd), seta(3, 0x10, true, 8), geta(3), setvl(5)});
+  check_results(results, {0x104, 0xf4 + 0x40, 0xabcd, 0x18}, "control");
+  check_eq(model.areg(2).addr, 0xf4 + 0x40, "adda by -LENGTH comes back");
+  check_eq(model.mode(), 5 | (kHalfEven << 7) | (1u << 9), "SETVL and reset mode");
+  check_eq(model.error_bits(), 0, "no error");
+}
+
+void test_loop_sequence() {
+  Model model;
+  std::vector<Committed> trace;
+  auto results = run(model, {loop(2, 4), ret(1), loop(2, 2), ret(2), ret(3), ret(9)}, &trace);
+  check_results(results, {1, 2, 3, 2, 3, 1, 2, 3, 2, 3, 9}, "loop sequence");
+
+  // remaining of levels 0 and 1, and FILL, after each commit
+  struct Expect {
+    uint32_t remaining0;
+    bool active0;
+    uint32_t remaining1;
+    bool active1;
+    uint32_t fill;
+    bool filling;
+  };
+  const Expect expect[] = {
+      {2, true, 0, false, 0, true}, {2, true, 0, false, 1, true}, {2, true, 2, true, 2, true},
+      {2, true, 2, true, 3, true},  {2, true, 1, true, 4, true},  {2, true, 1, true, 4, true},
+      {1, true, 0, false, 4, false}, {1, true, 0, false, 4, false}, {1, true, 2, true, 4, false},
+      {1, true, 2, true, 4, false}, {1, true, 1, true, 4, false}, {1, true, 1, true, 4, false},
+      {0, false, 0, false, 0, false}, {0, false, 0, false, 0, false}};
+  check_eq(trace.size(), 14, "commit count");
+  for (size_t i = 0; i < trace.size() && i < 14; ++i) {
+    const std::string at = "commit " + std::to_string(i);
+    check_eq(trace[i].loop[0].remaining, expect[i].remaining0, at + " level 0 remaining");
+    check_eq(trace[i].loop[0].active, expect[i].active0, at + " level 0 active");
+    check_eq(trace[i].loop[1].remaining, expect[i].remaining1, at + " level 1 remaining");
+    check_eq(trace[i].loop[1].active, expect[i].active1, at + " level 1 active");
+    check_eq(trace[i].fill, expect[i].fill, at + " fill");
+    check_eq(trace[i].filling, expect[i].filling, at + " filling");
+  }
+  check_eq(trace[2].loop[1].start, 2, "level 1 start");
+  check_eq(trace[2].loop[1].last, 3, "level 1 last");
+  check_eq(trace[0].loop[0].last, 3, "level 0 last");
+
+  // Commit waits for commands that are not pushed yet
+  Model partial;
+  Committed committed;
+  partial.push(loop(3, 2));
+  partial.push(ret(1));
+  check(partial.commit(committed) && partial.commit(committed), "loop and first entry");
+  check(!partial.commit(committed), "waits for the second entry");
+  partial.push(ret(2));
+  int count = 0;
+  while (partial.commit(committed)) ++count;
+  check_eq(count, 5, "rest of the loop");
+  check_eq(partial.pending_results(), 6, "loop results");
+
+  // Count 0 skips a body that holds an unsupported unit, committing each entry as a NOP
+  Model skipped;
+  Fields fma;
+  fma.unit = kUnitFma;
+  std::vector<Committed> skip_trace;
+  results = run(skipped, {loop(0, 2), command(fma), ret(1), ret(2)}, &skip_trace);
+  check_results(results, {2}, "skipped body");
+  check_eq(skip_trace.size(), 4, "skipped entries commit");
+  check_eq(skip_trace[1].instr, 0, "skipped entry commits as NOP");
+}
+
+// A LOOP with count 0 leaves its level alone, and skipped entries count towards FILL
+void test_loop_state() {
+  Model model;
+  std::vector<Committed> trace;
+  auto results =
+      run(model, {loop(2, 4), loop(2, 1), ret(1), loop(0, 1), ret(2), loop(0, 1), ret(3)},
+          &trace);
+  check_results(results, {1, 1, 1, 1}, "skipped bodies");
+  check_eq(trace.size(), 13, "skipped body commits");
+  if (trace.size() != 13) return;
+
+  const LoopLevel& inner = trace[4].loop[1];
+  check(!inner.active && inner.start == 1 && inner.last == 1 && inner.remaining == 0,
+        "count 0 keeps level 1");
+  check_eq(trace[5].fill, 4, "skipped last entry counts in FILL");
+  check(!trace[5].filling, "skipped last entry ends the fill");
+  check(trace[5].loop[0].active && trace[5].loop[0].remaining == 1, "skipped entry steps");
+
+  const LoopLevel& outer = trace[11].loop[0];
+  check(!outer.active && outer.start == 0 && outer.last == 3 && outer.remaining == 0,
+        "count 0 keeps level 0");
+  check_eq(trace[11].fill, 0, "no fill outside a loop");
+  check_eq(trace[12].instr, 0, "skipped entry outside a body");
+
+  // Count 1 ends the outermost loop on its first pass
+  Model once;
+  std::vector<Committed> once_trace;
+  run(once, {loop(1, 2), nop(), nop()}, &once_trace);
+  check_eq(once_trace[1].fill, 1, "fill during a single pass");
+  check(once_trace[1].filling, "filling during a single pass");
+  check(!once_trace[2].filling && once_trace[2].fill == 0, "single pass leaves FILL at 0");
+}
+
+void test_rejections() {
+  struct Case {
+    std::vector<Command> commands;
+    uint32_t error;
+    std::vector<uint32_t> results;
+    const char* name;
+  };
+  Fields bad_src;
+  bad_src.unit = kUnitMac;
+  bad_src.src = 3;
+  Fields circ_indexed;
+  circ_indexed.unit = kUnitLsu;
+  circ_indexed.amode = kIndexed;
+  circ_indexed.circ = true;
+  Fields element_load;
+  element_load.unit = kUnitLsu;
+  element_load.src = kSrcElement;
+  auto with_src = [](Command command, uint32_t src) {
+    command.instr = (command.instr & ~(uint64_t{3} << 28)) | uint64_t{src} << 28;
+    return command;
+  };
+  auto word = [](uint32_t unit, uint32_t func, uint32_t log2n, uint32_t imm) {
+    Fields f;
+    f.unit = unit;
+    f.func = func;
+    f.log2n = log2n;
+    f.imm = imm;
+    return command(f);
+  };
+  Fields mac_amode;
+  mac_amode.unit = kUnitMac;
+  mac_amode.func = kVadd;
+  mac_amode.amode = 3;
+  std::vector<Case> cases = {
+      {{with_src(vabs(1, 1), kSrcElement), ret(1)}, kErrorUndefined, {1}, "VABS with SRC 2"},
+      {{with_src(vrdacc(1, 0), kSrcElement), ret(1)}, kErrorUndefined, {1},
+       "VRDACC with SRC 2"},
+      {{with_src(nop(), kSrcElement), ret(1)}, kErrorUndefined, {1}, "NOP with SRC 2"},
+      {{with_src(word(kUnitFma, 11, 0, 0), kSrcElement), ret(1)}, kErrorUndefined, {1},
+       "VFABS with SRC 2"},
+      {{with_src(word(kUnitRot, 1, 0, 0), kSrcElement), ret(1)}, kErrorUndefined, {1},
+       "VROTA with SRC 2"},
+      {{with_src(word(kUnitPerm, 1, 0, 0), kSrcElement), ret(1)}, kErrorUndefined, {1},
+       "VSLDN with SRC 2"},
+      {{with_src(word(kUnitRot, 1, 0, 0), 3), ret(1)}, kErrorUndefined, {1}, "rotator SRC 3"},
+      {{command(mac_amode), ret(1)}, kErrorUndefined, {1}, "MAC with AMODE 3"},
+      {{word(kUnitRot, 0, 0, 0), ret(1)}, kErrorUndefined, {1}, "VROTK LOG2N 0"},
+      {{word(kUnitRot, 0, 13, 0), ret(1)}, kErrorUndefined, {1}, "VROTK LOG2N 13"},
+      {{word(kUnitPerm, 7, 0, 6), ret(1)}, kErrorUndefined, {1}, "VBFLY IMM 6"},
+      {{loop(0, 6), word(kUnitRot, 0, 1, 0), word(kUnitRot, 0, 12, 0), word(kUnitRot, 1, 0, 0),
+        word(kUnitPerm, 7, 0, 5), with_src(word(kUnitFma, 0, 0, 0), kSrcElement),
+        with_src(vrdacc(1, 0), kSrcScalar), ret(1)},
+       0, {1}, "legal edges"},
+      {{loop(2, 4), loop(2, 3), loop(2, 2), loop(2, 65), ret(1), ret(2)}, kErrorUndefined,
+       {1, 1, 1, 1, 1, 1, 1, 1, 2}, "undefined before nesting"},
+      {{loop(2, 4), loop(2, 3), loop(2, 2), loop(2, 5), ret(1), ret(2)}, kErrorNesting,
+       {1, 1, 1, 1, 1, 1, 1, 1, 2}, "nesting before overlap"},
+      {{setvl(0), ret(1)}, kErrorUndefined, {1}, "setvl 0"},
+      {{setvl(65), ret(1)}, kErrorUndefined, {1}, "setvl 65"},
+      {{loop(2, 0), ret(1)}, kErrorUndefined, {1}, "loop body 0"},
+      {{loop(2, 65), ret(1)}, kErrorUndefined, {1}, "loop body 65"},
+      {{command(bad_src), ret(1)}, kErrorUndefined, {1}, "src 3"},
+      {{command(circ_indexed), ret(1)}, kErrorUndefined, {1}, "circular indexed"},
+      {{command(element_load), ret(1)}, kErrorUndefined, {1}, "element operand on a load"},
+      {{loop(2, 3), ret(1), Command{uint64_t{6} << 61, 0, 0}, ret(2)},
+       kErrorUndefined, {1, 2, 1, 2}, "body keeps its length"},
+      {{loop(2, 4), loop(2, 3), loop(2, 2), loop(2, 1), ret(1)},
+       kErrorNesting, {1, 1, 1, 1, 1, 1, 1, 1}, "fourth level"},
+      {{loop(2, 2), ret(1), loop(2, 2), ret(2), ret(3)}, kErrorOverlap, {1, 1, 2, 3},
+       "overlap"},
+  };
+  {
+    std::vector<Command> body_case = {loop(1, 64)};
+    for (int i = 0; i < 63; ++i) body_case.push_back(nop());
+    body_case.back() = loop(2, 2);
+    body_case.push_back(ret(1));
+    body_case.push_back(ret(2));
+    cases.push_back({body_case, kErrorBody, {1, 2}, "body past 64"});
+  }
+  for (const auto& c : cases) {
+    Model model;
+    auto results = run(model, c.commands);
+    check_eq(model.error_bits(), c.error, std::string(c.name) + " error bits");
+    check_results(results, c.results, c.name);
+  }
+}
+
+// Last store of the second copy: element e of the sixth load times 0.25 and taps 40 and 44
+void test_kernel_twice(const Program& program) {
+  Model model;
+  load_image(model, program);
+  std::vector<uint32_t> loaded(64);
+  std::vector<uint32_t> taps(64);
+  for (int i = 0; i < 64; ++i) {
+    loaded[i] = model.tcm(0xb000 / 4 + 5 * 64 + i);
+    taps[i] = model.vreg(12, i);
+  }
+  run(model, program.commands);
+  for (int e : {0, 5, 63}) {
+    const __int128 acc = product(loaded[e], 0x20000000) + product(loaded[e], taps[40]) +
+                         product(loaded[e], taps[44]);
+    check_eq(model.tcm(0xcb00 / 4 + e), q31_readout(acc),
+             "kernel_twice last store element " + std::to_string(e));
+  }
+}
+
+// The VL 8 MAC touches group 0 of v3 and, through accumulator 1, group 1 of accumulator 0
+void test_setvl_in_flight(const Program& program) {
+  Model model;
+  load_image(model, program);
+  std::vector<uint32_t> a(64), b(64), v4(64), words(64);
+  for (int i = 0; i < 64; ++i) {
+    a[i] = model.vreg(1, i);
+    b[i] = model.vreg(2, i);
+    v4[i] = model.vreg(4, i);
+    words[i] = model.tcm(0xd000 / 4 + i);
+  }
+  run(model, program.commands);
+  for (int i = 0; i < 64; ++i) {
+    __int128 acc = product(a[i], b[i]);
+    uint32_t v3 = q31_readout(acc);
+    if (i < 8) {
+      acc += product(v3, a[i]);
+      v3 = q31_readout(acc);
+    }
+    if (i >= 8 && i < 16) acc += product(a[i - 8], 0x40000000);
+    uint32_t expected_v4 = v4[i];
+    if (i < 8) expected_v4 = q31_readout(product(a[i + 8], b[i + 8]) + product(a[i], 0x40000000));
+    const std::string at = " element " + std::to_string(i);
+    check_eq(model.vreg(3, i), v3, "setvl_in_flight v3" + at);
+    check_eq(model.vreg(4, i), expected_v4, "setvl_in_flight v4" + at);
+    check_eq(model.vreg(5, i), q31_readout(acc), "setvl_in_flight v5" + at);
+    check_eq(model.tcm_defined(0xd200 / 4 + i), i < 8, "setvl_in_flight short store" + at);
+    if (i < 8) check_eq(model.tcm(0xd200 / 4 + i), words[i], "setvl_in_flight stored" + at);
+  }
+}
+
+// Each store replayed element by element in order, so the later element is left
+void test_store_same_word(const Program& program) {
+  Model model;
+  run_program(model, program);
+  std::vector<uint32_t> v1(64);
+  for (int i = 0; i < 64; ++i) v1[i] = model.vreg(1, i);
+
+  check_eq(model.tcm(0xe000 / 4), v1[15], "stride 0 keeps element 15");
+  check_eq(model.vreg(2, 7), v1[15], "load after the stride 0 store");
+  check_eq(model.tcm(0xe300 / 4), v1[63], "stride 0 at VL 64 keeps element 63");
+
+  std::vector<uint32_t> forward(8), backward(8), indexed(7), full(8);
+  for (int i = 0; i < 16; ++i) {
+    forward[(4 + i) % 8] = v1[i];
+    backward[((1 - i) % 8 + 8) % 8] = v1[i];
+    indexed[(i * 5) % 7] = v1[i];
+  }
+  for (int i = 0; i < 64; ++i) full[(7 + i) % 8] = v1[i];
+  for (int w = 0; w < 8; ++w) {
+    const std::string at = " word " + std::to_string(w);
+    check_eq(model.tcm(0xe100 / 4 + w), forward[w], "circular unit stride" + at);
+    check_eq(model.tcm(0xe180 / 4 + w), backward[w], "circular stride -4" + at);
+    check_eq(model.tcm(0xe400 / 4 + w), full[w], "circular at VL 64" + at);
+    if (w < 7) check_eq(model.tcm(0xe200 / 4 + w), indexed[w], "indexed" + at);
+    check_eq(model.vreg(3, w), full[(7 + w) % 8], "circular load back" + at);
+  }
+  check(!model.stopped(), "store_same_word runs");
+}
+
+// Directed programs with results that follow from the loop rules alone
+void test_directed() {
+  const std::vector<Program> programs = directed_programs();
+  const size_t named = sizeof(kDirectedPrograms) / sizeof(kDirectedPrograms[0]);
+  check_eq(programs.size(), named, "directed program count");
+  for (size_t i = 0; i < programs.size() && i < named; ++i) {
+    check(programs[i].name == kDirectedPrograms[i], "directed program name " + programs[i].name);
+  }
+
+  for (const Program& program : programs) {
+    Model model;
+    auto results = run_program(model, program);
+    check(!model.stopped(), program.name + " runs to the end");
+    if (program.name == "loops_two_levels") {
+      check_results(results, {0xa0, 1, 2, 3, 2, 3, 1, 2, 3, 2, 3, 1, 2, 3, 2, 3, 0xe0},
+                    program.name);
+    }
+    if (program.name == "loops_three_levels") {
+      std::vector<uint32_t> expected;
+      for (int a = 0; a < 2; ++a) {
+        expected.push_back(1);
+        for (int b = 0; b < 2; ++b) {
+          expected.push_back(2);
+          for (int c = 0; c < 3; ++c) {
+            expected.push_back(3);
+            expected.push_back(4);
+          }
+        }
+      }
+      expected.push_back(0xe0);
+      check_results(results, expected, program.name);
+    }
+    if (program.name == "loop_counts") check_results(results, {3, 65535, 6, 6, 9}, program.name);
+    if (program.name == "loop_body_64") {
+      check_results(results, {63, 126, 189, 189 + 248, 189 + 2 * 248, 189 + 3 * 248,
+                              189 + 4 * 248},
+                    program.name);
+    }
+    if (program.name == "rejected_commands") {
+      check_eq(model.error_bits(), kErrorUndefined | kErrorNesting | kErrorBody | kErrorOverlap,
+               "every error bit");
+      std::vector<uint32_t> expected = {1, 2, 1, 2, 1, 2, 3, 4, 5};
+      for (int i = 0; i < 8; ++i) {
+        expected.push_back(6);
+        expected.push_back(7);
+      }
+      for (uint32_t value : {8u, 9u, 8u, 9u, 10u, 11u, 12u, 13u, 15u}) expected.push_back(value);
+      check_results(results, expected, program.name);
+      check_eq(model.mode() & 0x7f, 8, "SETVL ignores S0 above bit 6");
+    }
+    if (program.name == "postmod_commit") {
+      check_results(results, {0x2008, 0x2010, 0x20f0, 0x20f0, 0x20f0, 0x4},
+                    program.name);
+    }
+    if (program.name == "mac_element_postmod") {
+      check_results(results, {0x9f, 0x7e, 0x77}, program.name);
+    }
+    if (program.name == "loop_rejected_in_body") {
+      check_results(results, {4, 8, 12, 16, 20, 0xd}, program.name);
+      check_eq(model.error_bits(), kErrorUndefined, program.name + " error");
+      check_eq(model.commits(), 18, program.name + " commits");
+    }
+    if (program.name == "kernel_twice") {
+      check_results(results, {0xb0, 0xb600, 0xcc00}, program.name);
+      check_eq(model.commits(), 5 + 2 * 22 + 3, program.name + " commits");
+    }
+  }
+
+  test_kernel_twice(find_program(programs, "kernel_twice"));
+  test_setvl_in_flight(find_program(programs, "setvl_in_flight"));
+  test_store_same_word(find_program(programs, "store_same_word"));
+}
+
+void test_random() {
+  for (uint32_t seed = 1; seed <= 40; ++seed) {
+    const Program first = random_program(seed, 300);
+    const Program second = random_program(seed, 300);
+    check_eq(first.commands.size(), second.commands.size(), "random is repeatable");
+    Model model;
+    run_program(model, first);
+    check(!model.stopped(), "random seed " + std::to_string(seed) + " stays legal");
+    check_eq(model.error_bits(), 0, "random seed " + std::to_string(seed) + " has no rejection");
+    check(model.commits() >= first.commands.size(), "random commits");
+  }
+}
+
+// The FIR against a direct double computation, with its data written for the SNR script
+void test_fir(const std::string& folder) {
+  const FirData data = fir_data(1);
+  const Program program = fir_q31(data);
+  Model model;
+  run_program(model, program);
+  check(!model.stopped(), "fir runs");
+
+  double worst = 0;
+  for (int n = 0; n < kFirSamples; ++n) {
+    for (int channel = 0; channel < kFirChannels; ++channel) {
+      double sum = 0;
+      for (int k = 0; k < kFirTaps; ++k) {
+        const int m = n - k;
+        const int32_t x = m >= 0 ? data.input[m * kFirChannels + channel]
+                                 : data.history[(m + kFirTaps) * kFirChannels + channel];
+        sum += static_cast<double>(data.taps[k]) * x;
+      }
+      const double expected = sum / 2147483648.0;
+      const double got = static_cast<int32_t>(model.tcm(fir_output_word(n, channel)));
+      worst = std::max(worst, std::fabs(got - expected));
+    }
+  }
+  std::printf("fir: worst error %.4f LSB\n", worst);
+  check(worst <= 0.5 + 1e-6, "fir within half an LSB of the double sum");
+  check_eq(model.commits(), 8 + 1 + 64 * (8 + 256 * 2), "fir commit count");
+
+  write_fir_files(folder, data, [&model](uint32_t word) { return model.tcm(word); });
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const std::string folder = argc > 1 ? argv[1] : ".";
+  test_rounding();
+  test_saturation();
+  test_accumulators();
+  test_functions();
+  test_product_shift();
+  test_element_operand();
+  test_element_postmod();
+  test_memory();
+  test_control();
+  test_loop_sequence();
+  test_loop_state();
+  test_rejections();
+  test_directed();
+  test_random();
+  test_fir(folder);
+  std::printf("%d checks, %d failures\n", checks, failures);
+  if (failures) return 1;
+  std::printf("TEST PASSED\n");
+  return 0;
+}

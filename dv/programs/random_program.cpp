@@ -1,0 +1,313 @@
+// Legal random main-path programs
+#include <algorithm>
+#include <array>
+#include <utility>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "nvp_asm.h"
+#include "programs.h"
+
+namespace nvp {
+
+namespace {
+
+// Every address stays in [kDataLow, kDataHigh). Address registers point into
+// [kPointerLow, kPointerHigh), and no access reaches further than kReach from its pointer.
+constexpr uint32_t kDataLow = 0x4000;
+constexpr uint32_t kDataHigh = 0xc000;
+constexpr uint32_t kPointerLow = 0x5000;
+constexpr uint32_t kPointerHigh = 0xb000;
+constexpr int32_t kMaxStride = 64;
+constexpr int32_t kReach = 4096;
+constexpr uint32_t kIndexRegs = 28;  // v28 to v31 hold byte offsets and are never written
+constexpr int kCircularRegs = 4;     // a0 to a3 are circular, a4 to a7 linear
+
+class Generator {
+ public:
+  explicit Generator(uint32_t seed) : random_(seed) {}
+
+  Program build(uint32_t seed, int items);
+
+ private:
+  struct Pointer {
+    uint32_t base;
+    uint32_t length;
+    bool known;
+    uint32_t addr;
+  };
+
+  uint32_t below(uint32_t n) { return static_cast<uint32_t>(random_() % n); }
+  bool chance(uint32_t percent) { return below(100) < percent; }
+  int32_t word_step(int32_t magnitude) {
+    const int32_t words = magnitude / 4;
+    return 4 * (static_cast<int32_t>(below(static_cast<uint32_t>(2 * words + 1))) - words);
+  }
+  uint32_t element_value();
+  uint32_t inside(const Pointer& pointer) { return pointer.base + 4 * below(pointer.length / 4); }
+  void new_buffer(int ar, std::vector<Command>& out);
+
+  void instruction(std::vector<Command>& out, bool in_loop);
+  void mac_instruction(std::vector<Command>& out);
+  void memory_instruction(std::vector<Command>& out, bool in_loop);
+  void address_instruction(std::vector<Command>& out, bool in_loop);
+  std::vector<Command> body(int depth, int budget);
+
+  std::mt19937 random_;
+  std::array<Pointer, kAregs> pointers_{};
+};
+
+uint32_t Generator::element_value() {
+  static const uint32_t edges[] = {0,          1,          0xffffffff, 0x7fffffff, 0x80000000,
+                                   0x40000000, 0xc0000000, 0x7fff7fff, 0x80008000, 0x00018000,
+                                   0x80000001, 4,          0xfffffffc, 0x00040004, 0x7fff8000};
+  if (chance(15)) return edges[below(sizeof(edges) / sizeof(edges[0]))];
+  return static_cast<uint32_t>(random_());
+}
+
+// Circular buffer inside the pointer window, a length that allows a stride of 4
+void Generator::new_buffer(int ar, std::vector<Command>& out) {
+  Pointer& pointer = pointers_[ar];
+  pointer.length = 4 * (8 + below(chance(50) ? 16 : 500));
+  pointer.base = kPointerLow + 4 * below((kPointerHigh - kPointerLow - pointer.length) / 4);
+  pointer.addr = inside(pointer);
+  pointer.known = true;
+  out.push_back(setab(ar, pointer.base, pointer.length));
+  out.push_back(seta(ar, pointer.addr));
+}
+
+void Generator::mac_instruction(std::vector<Command>& out) {
+  static const uint32_t functions[] = {kVmul, kVmac, kVmsu, kVmacs, kVmacr, kVmsur, kVrdacc,
+                                       kVadd, kVsub, kVshl, kVshr,  kVseq,  kVslt,  kVsle,
+                                       kVmin, kVmax, kVabs, kVand,  kVor,   kVxor};
+  const uint32_t func = functions[below(sizeof(functions) / sizeof(functions[0]))];
+  MacOptions options;
+  options.q15 = chance(40);
+  if (chance(60)) options.rnd = static_cast<int>(below(4));
+  if (chance(60)) options.sat = static_cast<int>(below(2));
+  options.wb = chance(50);
+  options.shift = chance(70) ? 0 : below(chance(50) ? 8 : 64);
+  options.ar = below(kAregs);
+  uint32_t src = below(3);
+  if (func == kVabs || func == kVrdacc) src = kSrcVector;
+
+  // Element post-modify only on circular registers, in words, so loads and stores through the
+  // same register stay aligned and inside the buffer. SRC 0 and 1 ignore POSTMOD.
+  const Pointer& pointer = pointers_[options.ar];
+  if (src == kSrcElement && options.ar < kCircularRegs && chance(50)) {
+    options.postmod = true;
+    options.circ = true;
+    options.step = word_step(static_cast<int32_t>(pointer.length));
+  } else if (src != kSrcElement && chance(10)) {
+    options.postmod = true;
+    options.circ = chance(50);
+    options.step = static_cast<int32_t>(random_());
+  }
+  out.push_back(mac(func, below(kIndexRegs), below(kRegs), below(kRegs), below(kRegs), below(8),
+                    src, element_value(), options));
+}
+
+void Generator::memory_instruction(std::vector<Command>& out, bool in_loop) {
+  const bool load = chance(60);
+  const uint32_t reg = load ? below(kIndexRegs) : below(kRegs);
+  const uint32_t ar = below(kAregs);
+  const Pointer& pointer = pointers_[ar];
+  const bool circular_ar = ar < kCircularRegs;
+  uint32_t amode = below(3);
+
+  if (amode == kIndexed) {
+    const uint32_t index = kIndexRegs + below(kRegs - kIndexRegs);
+    out.push_back(load ? vld(reg, ar, kIndexed, false, false, 0, 0, index)
+                       : vst(reg, ar, kIndexed, false, false, 0, 0, index));
+    return;
+  }
+
+  // Circular form of a circular register, or a plain form whose reach stays in the window
+  const bool circ = circular_ar && chance(70);
+  int32_t stride = 4;
+  if (amode == kStrided) {
+    const int32_t limit =
+        circ ? std::min<int32_t>(kMaxStride, static_cast<int32_t>(pointer.length / 8))
+             : kMaxStride;
+    stride = word_step(limit);
+  }
+  bool postmod = false;
+  int32_t step = 0;
+  if (circ) {
+    postmod = chance(70);
+    step = word_step(static_cast<int32_t>(pointer.length));
+  } else if (!circular_ar && !in_loop && pointer.known && chance(50)) {
+    step = word_step(256);
+    const int64_t next = static_cast<int64_t>(pointer.addr) + step;
+    postmod = next >= kPointerLow && next < kPointerHigh;
+    if (postmod) pointers_[ar].addr = static_cast<uint32_t>(next);
+  }
+  out.push_back(load ? vld(reg, ar, amode, circ, postmod, step, stride)
+                     : vst(reg, ar, amode, circ, postmod, step, stride));
+}
+
+void Generator::address_instruction(std::vector<Command>& out, bool in_loop) {
+  const uint32_t ar = below(kAregs);
+  Pointer& pointer = pointers_[ar];
+  const bool circular_ar = ar < kCircularRegs;
+  const uint32_t choice = below(4);
+
+  // SETA is safe anywhere because its value does not depend on the history
+  if (choice == 0) {
+    if (circular_ar) {
+      const uint32_t addr = inside(pointer);
+      const bool postmod = chance(40);
+      out.push_back(seta(ar, addr, postmod, word_step(static_cast<int32_t>(pointer.length)),
+                         true));
+    } else {
+      const uint32_t addr = kPointerLow + 4 * below((kPointerHigh - kPointerLow) / 4);
+      out.push_back(seta(ar, addr));
+      pointer.addr = addr;
+      pointer.known = !in_loop;
+    }
+    return;
+  }
+
+  if (choice == 1 && circular_ar && !in_loop) {
+    new_buffer(static_cast<int>(ar), out);
+    return;
+  }
+
+  // ADDA or GETA with a post-modify that keeps the pointer in its window
+  const bool get = choice == 3 || chance(30);
+  if (circular_ar) {
+    const int32_t step = word_step(static_cast<int32_t>(pointer.length));
+    out.push_back(get ? geta(ar, chance(60), step, true) : adda(ar, step, true));
+    return;
+  }
+  int32_t step = 0;
+  bool moves = false;
+  if (!in_loop && pointer.known) {
+    step = word_step(512);
+    const int64_t next = static_cast<int64_t>(pointer.addr) + step;
+    moves = next >= kPointerLow && next < kPointerHigh;
+    if (moves) pointer.addr = static_cast<uint32_t>(next);
+  }
+  if (get) {
+    out.push_back(geta(ar, moves, step));
+  } else if (moves) {
+    out.push_back(adda(ar, step));
+  } else {
+    out.push_back(geta(ar));
+  }
+}
+
+void Generator::instruction(std::vector<Command>& out, bool in_loop) {
+  const uint32_t pick = below(100);
+  if (pick < 40) {
+    mac_instruction(out);
+  } else if (pick < 65) {
+    memory_instruction(out, in_loop);
+  } else if (pick < 71) {
+    out.push_back(setvl(1 + below(64)));
+  } else if (pick < 75) {
+    out.push_back(setmode(mode_bits(below(4), chance(50))));
+  } else if (pick < 92) {
+    address_instruction(out, in_loop);
+  } else if (pick < 96) {
+    out.push_back(ret(static_cast<uint32_t>(random_())));
+  } else if (pick < 98) {
+    out.push_back(sync());
+  } else {
+    out.push_back(nop());
+  }
+}
+
+// Body of at most budget entries at nesting depth (1 for an outermost body)
+std::vector<Command> Generator::body(int depth, int budget) {
+  std::vector<Command> out;
+  const int target = 1 + static_cast<int>(below(static_cast<uint32_t>(std::min(budget, 8))));
+  while (static_cast<int>(out.size()) < target) {
+    const int room = std::min(budget, target + 4) - static_cast<int>(out.size());
+    if (depth < kLevels && room >= 3 && chance(20)) {
+      std::vector<Command> inner = body(depth + 1, room - 1);
+      const uint32_t count = chance(15) ? 0 : (chance(25) ? 1 : 2 + below(3));
+      out.push_back(loop(count, static_cast<uint32_t>(inner.size())));
+      out.insert(out.end(), inner.begin(), inner.end());
+    } else {
+      std::vector<Command> one;
+      instruction(one, true);
+      if (static_cast<int>(out.size() + one.size()) <= budget) {
+        out.insert(out.end(), one.begin(), one.end());
+      }
+    }
+  }
+  return out;
+}
+
+Program Generator::build(uint32_t seed, int items) {
+  Program p;
+  p.name = "random_" + std::to_string(seed);
+
+  // Initial image
+  for (uint32_t word = kDataLow / 4; word < kDataHigh / 4; ++word) {
+    p.tcm_init.push_back({word, static_cast<uint32_t>(random_())});
+  }
+  for (uint32_t reg = 0; reg < kIndexRegs; ++reg) {
+    for (uint32_t elem = 0; elem < kElems; ++elem) {
+      p.vreg_init.push_back({reg, elem, element_value()});
+    }
+  }
+
+  // Index registers hold distinct word offsets within the reach
+  std::vector<uint32_t> offsets;
+  for (int32_t offset = -(kReach - 4); offset < kReach; offset += 4) {
+    offsets.push_back(static_cast<uint32_t>(offset));
+  }
+  for (uint32_t reg = kIndexRegs; reg < kRegs; ++reg) {
+    for (uint32_t elem = 0; elem < kElems; ++elem) {
+      std::swap(offsets[elem], offsets[elem + below(static_cast<uint32_t>(offsets.size()) - elem)]);
+      p.vreg_init.push_back({reg, elem, offsets[elem]});
+    }
+  }
+
+  // Preamble: VL, modes, every accumulator entry and every address register
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(setmode(mode_bits(kHalfEven, true)));
+  c.push_back(vmacs(0, 0, 0, 0, kSrcScalar, 0));
+  for (int ar = 0; ar < kAregs; ++ar) {
+    if (ar < kCircularRegs) {
+      new_buffer(ar, c);
+    } else {
+      Pointer& pointer = pointers_[ar];
+      pointer = {0, 0, true, kPointerLow + 4 * below((kPointerHigh - kPointerLow) / 4)};
+      c.push_back(setab(static_cast<uint32_t>(ar), 0, 0));
+      c.push_back(seta(static_cast<uint32_t>(ar), pointer.addr));
+    }
+  }
+
+  for (int item = 0; item < items; ++item) {
+    if (chance(12)) {
+      std::vector<Command> inner = body(1, 24);
+      const uint32_t count = chance(10) ? 0 : (chance(20) ? 1 : 2 + below(4));
+      c.push_back(loop(count, static_cast<uint32_t>(inner.size())));
+      c.insert(c.end(), inner.begin(), inner.end());
+      for (int ar = kCircularRegs; ar < kAregs; ++ar) {
+        if (!pointers_[ar].known) {
+          pointers_[ar].known = true;
+          pointers_[ar].addr = kPointerLow + 4 * below((kPointerHigh - kPointerLow) / 4);
+          c.push_back(seta(static_cast<uint32_t>(ar), pointers_[ar].addr));
+        }
+      }
+    } else {
+      instruction(c, false);
+    }
+  }
+  return p;
+}
+
+}  // namespace
+
+Program random_program(uint32_t seed, int items) {
+  Generator generator(seed);
+  return generator.build(seed, items);
+}
+
+}  // namespace nvp
