@@ -1,0 +1,154 @@
+// nvp_top with the commit, loop state and MAC probes brought out to the harness
+module tb_top
+  import nvp_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // command port
+  input  logic        cmd_valid_i,
+  output logic        cmd_ready_o,
+  input  logic [63:0] cmd_instr_i,
+  input  logic [31:0] cmd_scalar0_i,
+  input  logic [31:0] cmd_scalar1_i,
+
+  // scalar result port
+  output logic        res_valid_o,
+  input  logic        res_ready_i,
+  output logic [31:0] res_data_o,
+
+  // APB
+  input  logic                      psel_i,
+  input  logic                      penable_i,
+  input  logic                      pwrite_i,
+  input  logic [NVP_APB_ADDR_W-1:0] paddr_i,
+  input  logic [31:0]               pwdata_i,
+  input  logic [3:0]                pstrb_i,
+  output logic [31:0]               prdata_o,
+  output logic                      pready_o,
+  output logic                      pslverr_o,
+
+  // any AXI ready or valid output
+  output logic axi_active_o,
+
+  // host interrupts
+  output logic irq_o,
+  input  logic irq_req_i,
+
+  // commit probe
+  output logic                                          commit_valid_o,
+  output logic [NVP_TAG_W-1:0]                          commit_tag_o,
+  output logic [NVP_LOOP_LEVELS-1:0]                    loop_active_o,
+  output logic [NVP_LOOP_LEVELS-1:0][NVP_LOOPBUF_W-1:0] loop_start_o,
+  output logic [NVP_LOOP_LEVELS-1:0][NVP_LOOPBUF_W-1:0] loop_last_o,
+  output logic [NVP_LOOP_LEVELS-1:0][NVP_COUNT_W-1:0]   loop_remaining_o,
+  output logic [NVP_LOOPBUF_W:0]                        fill_o,
+  output logic                                          filling_o,
+  output logic [NVP_AREGS-1:0][31:0]                    areg_addr_o,
+  output logic [NVP_AREGS-1:0][31:0]                    areg_base_o,
+  output logic [NVP_AREGS-1:0][31:0]                    areg_length_o,
+  output logic [31:0]                                   mode_o,
+
+  // MAC operand handshake
+  output logic       mac_fire_o,
+  output logic       mac_q15_o,
+  output logic [4:0] mac_func_o
+);
+
+  logic s_axi_awready;
+  logic s_axi_wready;
+  logic s_axi_bvalid;
+  logic s_axi_arready;
+  logic s_axi_rvalid;
+
+  nvp_top u_dut (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cmd_valid_i    (cmd_valid_i),
+    .cmd_ready_o    (cmd_ready_o),
+    .cmd_instr_i    (cmd_instr_i),
+    .cmd_scalar0_i  (cmd_scalar0_i),
+    .cmd_scalar1_i  (cmd_scalar1_i),
+    .res_valid_o    (res_valid_o),
+    .res_ready_i    (res_ready_i),
+    .res_data_o     (res_data_o),
+    .psel_i         (psel_i),
+    .penable_i      (penable_i),
+    .pwrite_i       (pwrite_i),
+    .paddr_i        (paddr_i),
+    .pwdata_i       (pwdata_i),
+    .pstrb_i        (pstrb_i),
+    .pprot_i        (3'b000),
+    .prdata_o       (prdata_o),
+    .pready_o       (pready_o),
+    .pslverr_o      (pslverr_o),
+    .s_axi_awid_i   ('0),
+    .s_axi_awaddr_i ('0),
+    .s_axi_awlen_i  ('0),
+    .s_axi_awsize_i ('0),
+    .s_axi_awburst_i('0),
+    .s_axi_awlock_i (1'b0),
+    .s_axi_awcache_i('0),
+    .s_axi_awprot_i ('0),
+    .s_axi_awqos_i  ('0),
+    .s_axi_awvalid_i(1'b0),
+    .s_axi_awready_o(s_axi_awready),
+    .s_axi_wdata_i  ('0),
+    .s_axi_wstrb_i  ('0),
+    .s_axi_wlast_i  (1'b0),
+    .s_axi_wvalid_i (1'b0),
+    .s_axi_wready_o (s_axi_wready),
+    .s_axi_bid_o    (),
+    .s_axi_bresp_o  (),
+    .s_axi_bvalid_o (s_axi_bvalid),
+    .s_axi_bready_i (1'b1),
+    .s_axi_arid_i   ('0),
+    .s_axi_araddr_i ('0),
+    .s_axi_arlen_i  ('0),
+    .s_axi_arsize_i ('0),
+    .s_axi_arburst_i('0),
+    .s_axi_arlock_i (1'b0),
+    .s_axi_arcache_i('0),
+    .s_axi_arprot_i ('0),
+    .s_axi_arqos_i  ('0),
+    .s_axi_arvalid_i(1'b0),
+    .s_axi_arready_o(s_axi_arready),
+    .s_axi_rid_o    (),
+    .s_axi_rdata_o  (),
+    .s_axi_rresp_o  (),
+    .s_axi_rlast_o  (),
+    .s_axi_rvalid_o (s_axi_rvalid),
+    .s_axi_rready_i (1'b1),
+    .irq_o          (irq_o),
+    .irq_req_i      (irq_req_i)
+  );
+
+  assign axi_active_o = s_axi_awready | s_axi_wready | s_axi_bvalid | s_axi_arready | s_axi_rvalid;
+
+  // Committed state
+  assign commit_valid_o = u_dut.u_trap.commit_o.valid;
+  assign commit_tag_o   = u_dut.u_trap.commit_o.tag;
+
+  for (genvar level = 0; level < NVP_LOOP_LEVELS; level++) begin : g_level
+    assign loop_active_o[level]    = u_dut.u_loop.loop_o[level].active;
+    assign loop_start_o[level]     = u_dut.u_loop.loop_o[level].start;
+    assign loop_last_o[level]      = u_dut.u_loop.loop_o[level].last;
+    assign loop_remaining_o[level] = u_dut.u_loop.loop_o[level].remaining;
+  end
+
+  for (genvar n = 0; n < NVP_AREGS; n++) begin : g_areg
+    assign areg_addr_o[n]   = u_dut.u_loop.areg_o[n].addr;
+    assign areg_base_o[n]   = u_dut.u_loop.areg_o[n].base;
+    assign areg_length_o[n] = u_dut.u_loop.areg_o[n].length;
+  end
+
+  assign fill_o    = u_dut.u_loop.fill_o;
+  assign filling_o = u_dut.u_loop.filling_o;
+  assign mode_o    = 32'(u_dut.u_loop.mode_o);
+
+  // MAC operand handshake
+  assign mac_fire_o = u_dut.u_mac.opnd_valid_i && u_dut.u_mac.opnd_ready_o;
+  assign mac_q15_o  = u_dut.u_mac.opnd_grp_i.disp.uop.q15;
+  assign mac_func_o = u_dut.u_mac.opnd_grp_i.disp.uop.func;
+
+endmodule

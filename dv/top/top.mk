@@ -1,0 +1,49 @@
+# Top-level Verilator testbench, included by the main Makefile
+
+TOP_BUILD := $(BUILD)/top
+TOP_BIN := $(TOP_BUILD)/Vtb_top
+
+TOP_TESTS := fir \
+  loops_two_levels loops_three_levels loop_counts loop_body_64 circular_in_group \
+  postmod_commit rounding_q31 rounding_q15 mac_functions_q31 mac_functions_q15 \
+  chain_load_mac chain_load_mac_vl20 loops_in_row_kernel_twice rejected_commands \
+  geta_ret lsu_modes mac_element_postmod loop_rejected_in_body kernel_twice \
+  setvl_in_flight store_same_word \
+  random_1 random_2 random_3 random_4 random_5 random_6 \
+  reset_mid reset_mid_fir reset_first
+
+# Cases the binary knows that test-top leaves out on purpose: a program from a
+# file, and one random program on the seed given with +seed=
+TOP_EXTRA := file random
+
+TOP_SV := dv/top/top.vlt dv/top/tb_top.sv
+TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/model/nvp_model.cpp \
+  dv/programs/programs.cpp dv/programs/random_program.cpp
+TOP_INCLUDES := -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/programs
+TOP_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
+  -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --build-jobs 4 \
+  -CFLAGS "-O2 -std=c++17 $(TOP_INCLUDES)"
+
+$(TOP_BIN): $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(TOP_SV) $(TOP_CPP) \
+  $(wildcard dv/top/*.h dv/model/*.h dv/programs/*.h)
+	@mkdir -p $(TOP_BUILD)
+	$(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_BUILD)/obj --top-module tb_top -f $(RTL_F) \
+	  $(TOP_SV) $(TOP_CPP) -o ../Vtb_top > $(TOP_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
+
+# The main Makefile builds the testbench through $(TOP_BUILD)
+.PHONY: test-top $(TOP_BUILD)
+$(TOP_BUILD): $(TOP_BIN)
+
+test-top: $(TOP_BIN)
+	@rm -f $(TOP_BUILD)/results.txt $(TOP_BUILD)/*.rc
+	@printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} sh -c \
+	  '$(TOP_BIN) +test={} +results=$(TOP_BUILD)/results.txt $(RUN_FLAGS) \
+	   > $(TOP_BUILD)/{}.log 2>&1; echo $$? > $(TOP_BUILD)/{}.rc'
+	@failed=0; for name in $(TOP_TESTS); do \
+	  if [ "$$(cat $(TOP_BUILD)/$$name.rc 2>/dev/null)" = 0 ] && \
+	     grep -q "TEST PASSED" $(TOP_BUILD)/$$name.log; then echo "PASS $$name"; \
+	  else echo "FAIL $$name"; failed=1; fi; done; \
+	  missing=$$($(TOP_BIN) +test=list | grep -vxF $(addprefix -e ,$(TOP_TESTS) $(TOP_EXTRA))); \
+	  if [ -n "$$missing" ]; then echo "FAIL top-cases (not in TOP_TESTS:" $$missing")"; failed=1; fi; \
+	  [ -f $(TOP_BUILD)/results.txt ] && cat $(TOP_BUILD)/results.txt; exit $$failed

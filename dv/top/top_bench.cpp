@@ -1,0 +1,688 @@
+// Top-level testbench of Nyssa-VPU: drivers, backdoor and checkers
+#include "top_bench.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "Vtb_top.h"
+#include "verilated.h"
+#include "verilated_syms.h"
+
+namespace {
+
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kRegStatus = 0x008;
+constexpr uint32_t kRegError = 0x00C;
+constexpr uint32_t kRegFlags = 0x010;
+constexpr uint32_t kRegIrqEn = 0x014;
+constexpr uint32_t kRegIrqStatus = 0x018;
+constexpr uint32_t kRegMode = 0x020;
+constexpr uint32_t kRegLoop0 = 0x040;
+constexpr uint32_t kRegFill = 0x058;
+constexpr uint32_t kRegAreg0 = 0x100;
+
+constexpr uint32_t kStatusBusy = 1u << 0;
+constexpr uint32_t kStatusIdle = 1u << 1;
+constexpr uint32_t kStatusQuiescent = 1u << 4;
+constexpr uint32_t kIrqError = 1u << 3;
+constexpr uint32_t kModeReset = 64 | (2u << 7) | (1u << 9);
+
+constexpr int kTcmBanks = 16;
+constexpr int kTcmMacros = 2;
+constexpr int kTcmMacroWords = 1024;
+constexpr int kVrfBanks = 4;
+constexpr int kVrfBankWords = 64;
+
+// VMUL to VMSUR
+constexpr uint32_t kMacMultiplyForms = 6;
+
+constexpr uint64_t kCommitTimeout = 20000;
+constexpr uint64_t kResultRuleTimeout = 256;
+constexpr int kFailureLimit = 20;
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+uint32_t* find_array(const char* scope_name, size_t words) {
+  const VerilatedScopeNameMap* scopes = Verilated::threadContextp()->scopeNameMap();
+  if (!scopes) return nullptr;
+  auto scope = scopes->find(scope_name);
+  if (scope == scopes->end()) return nullptr;
+  const VerilatedVar* var = scope->second->varFind("mem_q");
+  if (!var || var->vltype() != VLVT_UINT32 || var->totalSize() != words * sizeof(uint32_t)) {
+    return nullptr;
+  }
+  return static_cast<uint32_t*>(var->datap());
+}
+
+uint64_t field(uint64_t instr, int lo, int width) {
+  return (instr >> lo) & ((uint64_t{1} << width) - 1);
+}
+
+// Only control instructions shape the loops and the results, so only their
+// encoding rules matter to the host
+bool defined_control(const nvp::Command& command) {
+  const uint64_t func = field(command.instr, 56, 5);
+  const uint64_t src = field(command.instr, 28, 2);
+  const uint64_t amode = field(command.instr, 12, 2);
+  const uint64_t imm = field(command.instr, 0, 7);
+  const uint32_t vl = command.scalar0 & 0x7F;
+  if (field(command.instr, 61, 3) != 0 || func > 9 || src >= 2 || amode == 3) return false;
+  if (func == 1 && (imm == 0 || imm > 64)) return false;
+  return func != 2 || (vl != 0 && vl <= 64);
+}
+
+// How many results each command produces over the whole program, from the
+// loop nesting rules (a rejected LOOP runs its body as plain instructions)
+std::vector<uint32_t> result_counts(const std::vector<nvp::Command>& commands) {
+  struct Level {
+    size_t last;
+    uint64_t count;
+  };
+  std::vector<Level> levels;
+  std::vector<uint32_t> counts;
+  size_t outermost_first = 0;
+
+  for (size_t index = 0; index < commands.size(); index++) {
+    while (!levels.empty() && index > levels.back().last) levels.pop_back();
+
+    uint64_t times = 1;
+    for (const Level& level : levels) times = std::min<uint64_t>(times * level.count, 1u << 24);
+
+    const nvp::Command& command = commands[index];
+    const bool control = defined_control(command);
+    const uint64_t func = field(command.instr, 56, 5);
+    counts.push_back(control && (func == 6 || func == 7) ? static_cast<uint32_t>(times) : 0);
+
+    if (control && func == 1) {
+      const size_t last = index + field(command.instr, 0, 7);
+      if (levels.empty()) {
+        outermost_first = index + 1;
+        levels.push_back({last, command.scalar0 & 0xFFFFu});
+      } else if (levels.size() < 3 && last - outermost_first < 64 && last <= levels.back().last) {
+        levels.push_back({last, command.scalar0 & 0xFFFFu});
+      }
+    }
+  }
+  return counts;
+}
+
+}  // namespace
+
+TopBench::TopBench(VerilatedContext* context, const std::string& test, uint32_t seed)
+    : dut_(new Vtb_top(context)), context_(context), test_(test), rng_(seed) {
+  level_armed_.assign(nvp::kLevels, false);
+
+  dut_->clk_i = 0;
+  dut_->rst_ni = 1;
+  dut_->cmd_valid_i = 0;
+  dut_->res_ready_i = 0;
+  dut_->psel_i = 0;
+  dut_->penable_i = 0;
+  dut_->irq_req_i = 0;
+  dut_->eval();
+
+  // A synchronizer that starts at 0 gives the units no reset edge, so their
+  // random flops would hold until a clock edge. One edge in reset here stands
+  // in for the level-sensitive clear of the real flops at power-up.
+  dut_->rst_ni = 0;
+  dut_->eval();
+  dut_->clk_i = 1;
+  dut_->eval();
+  dut_->clk_i = 0;
+  dut_->eval();
+}
+
+TopBench::~TopBench() { dut_->final(); }
+
+void TopBench::fail(const std::string& what) {
+  failures_++;
+  if (failures_ <= kFailureLimit) {
+    std::printf("ERROR %s program=%s cycle=%llu: %s\n", test_.c_str(),
+                program_name_.empty() ? "-" : program_name_.c_str(),
+                static_cast<unsigned long long>(cycle_), what.c_str());
+  }
+}
+
+void TopBench::expect_equal(const std::string& what, uint64_t expected, uint64_t actual) {
+  if (expected != actual) fail(what + " expected " + hex(expected) + " actual " + hex(actual));
+}
+
+// Clock and reset
+
+void TopBench::tick() {
+  dut_->clk_i = 0;
+  dut_->eval();
+  sample();
+
+  // One time unit per cycle, so assertion messages carry the cycle number
+  dut_->clk_i = 1;
+  dut_->eval();
+  context_->timeInc(1);
+  cycle_++;
+  if (!reset_asserted_ && edges_since_release_ < 2) edges_since_release_++;
+
+  drive();
+  dut_->clk_i = 0;
+  dut_->eval();
+}
+
+void TopBench::set_reset(bool asserted) {
+  reset_asserted_ = asserted;
+  edges_since_release_ = 0;
+  dut_->rst_ni = asserted ? 0 : 1;
+  dut_->eval();
+
+  if (asserted) {
+    commit_pending_ = false;
+    result_held_ = false;
+    irq_enable_ = 0;
+    apb_abort();
+  }
+}
+
+void TopBench::reset(int cycles) {
+  set_reset(true);
+  for (int count = 0; count < cycles; count++) tick();
+  set_reset(false);
+  tick();
+  tick();
+}
+
+void TopBench::check_reset_window() {
+  if (dut_->axi_active_o) fail("AXI ready or valid output high, but the AXI4 slave is not built");
+  if (irq_enable_ == 0 && dut_->irq_o) fail("irq_o high with IRQ_EN clear");
+  if (!in_reset_window()) return;
+
+  if (dut_->cmd_ready_o) fail("cmd_ready_o high during reset");
+  if (dut_->pready_o) fail("pready_o high during reset");
+  if (dut_->res_valid_o) fail("res_valid_o high during reset");
+  if (dut_->irq_o) fail("irq_o high during reset");
+  if (dut_->commit_valid_o) fail("commit during reset");
+}
+
+// Monitors, sampled before the rising edge
+
+void TopBench::sample() {
+  check_reset_window();
+  if (in_reset_window()) return;
+
+  // APB
+  if (apb_state_ == ApbState::kAccess && !apb_done_) {
+    if (dut_->pready_o) {
+      apb_done_ = true;
+      apb_rdata_ = dut_->prdata_o;
+      apb_error_ = dut_->pslverr_o;
+    } else {
+      fail("APB wait state in the access phase");
+    }
+  }
+
+  // commit probe
+  if (model_) {
+    check_commit_state();
+    if (dut_->commit_valid_o) {
+      nvp::Committed state{};
+      if (!model_->commit(state)) {
+        fail("commit " + std::to_string(commits_) + " but the model has no instruction to commit");
+      } else {
+        commit_pending_ = true;
+        expected_state_ = state;
+      }
+      commits_++;
+      last_commit_cycle_ = cycle_;
+    }
+  }
+
+  // result port
+  if (dut_->res_valid_o) {
+    result_idle_cycles_ = 0;
+    if (result_held_ && dut_->res_data_o != result_held_data_) {
+      fail("res_data_o changed while the result waited for res_ready_i");
+    }
+    if (dut_->res_ready_i) {
+      uint32_t expected = 0;
+      if (!model_ || !model_->pop_result(expected)) {
+        fail("result " + hex(dut_->res_data_o) + " with none expected");
+      } else {
+        expect_equal("result " + std::to_string(results_received_), expected, dut_->res_data_o);
+      }
+      results_received_++;
+      if (results_outstanding_) results_outstanding_--;
+      result_held_ = false;
+    } else {
+      result_held_ = true;
+      result_held_data_ = dut_->res_data_o;
+    }
+  } else {
+    if (result_held_) fail("res_valid_o dropped before the result was taken");
+    result_held_ = false;
+    result_idle_cycles_++;
+  }
+
+  // command port
+  if (dut_->cmd_valid_i && dut_->cmd_ready_o && command_offered_) {
+    results_outstanding_ += result_counts_[next_command_];
+    next_command_++;
+    command_offered_ = false;
+    last_accept_cycle_ = cycle_;
+  }
+
+  // MAC utilization window
+  if (measure_mac_ && dut_->mac_fire_o && !dut_->mac_q15_o &&
+      dut_->mac_func_o < kMacMultiplyForms) {
+    if (mac_.busy == 0) mac_.first = cycle_;
+    mac_.last = cycle_;
+    mac_.busy++;
+  }
+}
+
+void TopBench::check_commit_state() {
+  if (!commit_pending_) return;
+  commit_pending_ = false;
+
+  const nvp::Committed& want = expected_state_;
+  const std::string at =
+      "commit " + std::to_string(commits_ - 1) + " (instr " + hex(want.instr) + ") ";
+
+  for (int level = 0; level < nvp::kLevels; level++) {
+    const std::string name = at + "LOOP" + std::to_string(level);
+    if (want.loop[level].active) level_armed_[level] = true;
+    expect_equal(name + ".active", want.loop[level].active, (dut_->loop_active_o >> level) & 1);
+    expect_equal(name + ".remaining", want.loop[level].remaining,
+                 (dut_->loop_remaining_o >> (16 * level)) & 0xFFFF);
+    if (level_armed_[level]) {
+      expect_equal(name + ".start", want.loop[level].start,
+                   (dut_->loop_start_o >> (6 * level)) & 0x3F);
+      expect_equal(name + ".last", want.loop[level].last,
+                   (dut_->loop_last_o >> (6 * level)) & 0x3F);
+    }
+  }
+
+  expect_equal(at + "FILL", want.fill, dut_->fill_o);
+  expect_equal(at + "FILL.FILLING", want.filling, dut_->filling_o);
+
+  for (int n = 0; n < nvp::kAregs; n++) {
+    const std::string name = at + "A" + std::to_string(n);
+    expect_equal(name + ".ADDR", want.areg[n].addr, dut_->areg_addr_o[n]);
+    expect_equal(name + ".BASE", want.areg[n].base, dut_->areg_base_o[n]);
+    expect_equal(name + ".LENGTH", want.areg[n].length, dut_->areg_length_o[n]);
+  }
+
+  expect_equal(at + "MODE", want.mode, dut_->mode_o);
+  last_state_ = want;
+}
+
+// Drivers, updated after the rising edge
+
+bool TopBench::result_rule_allows(size_t index) {
+  const uint32_t count = result_counts_[index];
+  if (count == 0 || results_outstanding_ + count <= slots_) return true;
+
+  // A result command in a loop body can stand for more results than there are
+  // slots, and later iterations need the rest of the body. Once the result
+  // port has been empty for a while, nothing more can drain, so we send it.
+  return result_idle_cycles_ > kResultRuleTimeout;
+}
+
+void TopBench::drive() {
+  // APB
+  if (apb_state_ == ApbState::kSetup) {
+    dut_->penable_i = 1;
+    apb_state_ = ApbState::kAccess;
+  } else if (apb_state_ == ApbState::kAccess && apb_done_) {
+    dut_->psel_i = 0;
+    dut_->penable_i = 0;
+    apb_state_ = ApbState::kIdle;
+  }
+
+  // command port, valid held until the transfer
+  if (!command_offered_ && next_command_ < commands_.size()) {
+    // While reset is asserted valid stays high, to show that the port refuses it
+    const bool gap = !reset_asserted_ && traffic_.command_gap_percent > 0 &&
+                     int(rng_() % 100) < traffic_.command_gap_percent;
+    if (!gap && (reset_asserted_ || result_rule_allows(next_command_))) {
+      const nvp::Command& command = commands_[next_command_];
+      dut_->cmd_instr_i = command.instr;
+      dut_->cmd_scalar0_i = command.scalar0;
+      dut_->cmd_scalar1_i = command.scalar1;
+      command_offered_ = true;
+    }
+  }
+  dut_->cmd_valid_i = command_offered_ || reset_asserted_;
+
+  // result port
+  dut_->res_ready_i = traffic_.result_stall_percent == 0 ||
+                      int(rng_() % 100) >= traffic_.result_stall_percent;
+}
+
+// APB
+
+void TopBench::apb_start(bool write, uint32_t addr, uint32_t data, uint32_t strobe) {
+  dut_->psel_i = 1;
+  dut_->penable_i = 0;
+  dut_->pwrite_i = write;
+  dut_->paddr_i = addr;
+  dut_->pwdata_i = data;
+  dut_->pstrb_i = write ? strobe : 0;
+  apb_state_ = ApbState::kSetup;
+  apb_done_ = false;
+}
+
+void TopBench::apb_abort() {
+  apb_state_ = ApbState::kIdle;
+  dut_->psel_i = 0;
+  dut_->penable_i = 0;
+}
+
+uint32_t TopBench::apb_read(uint32_t addr, bool expect_error) {
+  apb_start(false, addr, 0, 0);
+  for (int count = 0; count < 100 && apb_busy(); count++) tick();
+  if (apb_busy()) {
+    fail("APB read of " + hex(addr) + " did not complete");
+    apb_abort();
+    return 0;
+  }
+  expect_equal("PSLVERR of APB read " + hex(addr), expect_error, apb_error_);
+  return apb_rdata_;
+}
+
+void TopBench::apb_write(uint32_t addr, uint32_t data, uint32_t strobe, bool expect_error) {
+  apb_start(true, addr, data, strobe);
+  for (int count = 0; count < 100 && apb_busy(); count++) tick();
+  if (apb_busy()) {
+    fail("APB write of " + hex(addr) + " did not complete");
+    apb_abort();
+    return;
+  }
+  expect_equal("PSLVERR of APB write " + hex(addr), expect_error, apb_error_);
+  if (addr == kRegIrqEn && !apb_error_) irq_enable_ = data & 0xF;
+}
+
+// Backdoor
+
+bool TopBench::backdoor_ready() {
+  if (backdoor_searched_) return backdoor_found_;
+  backdoor_searched_ = true;
+  backdoor_found_ = true;
+
+  for (int bank = 0; bank < kTcmBanks; bank++) {
+    for (int macro = 0; macro < kTcmMacros; macro++) {
+      const std::string name = "TOP.tb_top.u_dut.u_tcm.g_bank[" + std::to_string(bank) +
+                               "].g_macro[" + std::to_string(macro) + "].u_ram";
+      uint32_t* words = find_array(name.c_str(), kTcmMacroWords);
+      if (!words && backdoor_found_) fail("backdoor array " + name + ".mem_q not found");
+      backdoor_found_ = backdoor_found_ && words;
+      tcm_macro_.push_back(words);
+    }
+  }
+
+  for (int lane = 0; lane < nvp::kLanes; lane++) {
+    for (int bank = 0; bank < kVrfBanks; bank++) {
+      const std::string name = "TOP.tb_top.u_dut.u_vrf.g_lane[" + std::to_string(lane) +
+                               "].g_bank[" + std::to_string(bank) + "].u_ram";
+      uint32_t* words = find_array(name.c_str(), kVrfBankWords);
+      if (!words && backdoor_found_) fail("backdoor array " + name + ".mem_q not found");
+      backdoor_found_ = backdoor_found_ && words;
+      vrf_bank_.push_back(words);
+    }
+  }
+  return backdoor_found_;
+}
+
+uint32_t TopBench::tcm_read(uint32_t word) const {
+  const uint32_t bank = word % kTcmBanks;
+  const uint32_t row = word / kTcmBanks;
+  return tcm_macro_[bank * kTcmMacros + row / kTcmMacroWords][row % kTcmMacroWords];
+}
+
+void TopBench::tcm_write(uint32_t word, uint32_t value) {
+  const uint32_t bank = word % kTcmBanks;
+  const uint32_t row = word / kTcmBanks;
+  tcm_macro_[bank * kTcmMacros + row / kTcmMacroWords][row % kTcmMacroWords] = value;
+}
+
+uint32_t TopBench::vreg_read(int reg, int elem) const {
+  const int group = elem / nvp::kLanes;
+  const int lane = elem % nvp::kLanes;
+  const int bank = (reg + group) % kVrfBanks;
+  return vrf_bank_[lane * kVrfBanks + bank][2 * reg + group / 4];
+}
+
+void TopBench::vreg_write(int reg, int elem, uint32_t value) {
+  const int group = elem / nvp::kLanes;
+  const int lane = elem % nvp::kLanes;
+  const int bank = (reg + group) % kVrfBanks;
+  vrf_bank_[lane * kVrfBanks + bank][2 * reg + group / 4] = value;
+}
+
+// Programs
+
+void TopBench::fill_memory(const nvp::Program& program, nvp::Model& scratch) {
+  const bool backdoor = backdoor_ready();
+
+  // Every word gets a seeded value, so the whole image can be compared later
+  for (uint32_t word = 0; word < nvp::kTcmWords; word++) {
+    const uint32_t value = rng_();
+    model_->set_tcm(word, value);
+    scratch.set_tcm(word, value);
+    if (backdoor) tcm_write(word, value);
+  }
+  for (int reg = 0; reg < nvp::kRegs; reg++) {
+    for (int elem = 0; elem < nvp::kElems; elem++) {
+      const uint32_t value = rng_();
+      model_->set_vreg(reg, elem, value);
+      scratch.set_vreg(reg, elem, value);
+      if (backdoor) vreg_write(reg, elem, value);
+    }
+  }
+
+  nvp::load_image(*model_, program);
+  nvp::load_image(scratch, program);
+  if (!backdoor) return;
+  for (const auto& [word, value] : program.tcm_init) tcm_write(word, value);
+  for (const nvp::VregInit& element : program.vreg_init) {
+    vreg_write(element.reg, element.elem, element.value);
+  }
+}
+
+void TopBench::load(const nvp::Program& program, const Traffic& traffic, bool measure_mac) {
+  model_.reset(new nvp::Model());
+  program_name_ = program.name;
+  commands_ = program.commands;
+  result_counts_ = result_counts(commands_);
+  traffic_ = traffic;
+  measure_mac_ = measure_mac;
+  mac_ = MacWindow{};
+
+  // Commit and result totals come from a second model run to the end
+  nvp::Model scratch;
+  fill_memory(program, scratch);
+  for (const nvp::Command& command : commands_) {
+    model_->push(command);
+    scratch.push(command);
+  }
+
+  nvp::Committed state{};
+  expected_commits_ = 0;
+  while (expected_commits_ < 50'000'000 && scratch.commit(state)) expected_commits_++;
+  uint32_t value = 0;
+  expected_results_ = 0;
+  while (scratch.pop_result(value)) expected_results_++;
+  expect_stop_ = scratch.stopped();
+
+  next_command_ = 0;
+  command_offered_ = false;
+  results_outstanding_ = 0;
+  results_received_ = 0;
+  commits_ = 0;
+  commit_pending_ = false;
+  last_commit_cycle_ = cycle_;
+  result_idle_cycles_ = 0;
+  result_held_ = false;
+  level_armed_.assign(nvp::kLevels, false);
+  last_state_ = nvp::Committed{};
+  last_state_.mode = model_->mode();
+}
+
+void TopBench::drop_traffic() {
+  commands_.clear();
+  result_counts_.clear();
+  next_command_ = 0;
+  command_offered_ = false;
+  dut_->cmd_valid_i = 0;
+  traffic_ = Traffic{};
+  model_.reset();
+  commit_pending_ = false;
+}
+
+bool TopBench::run(uint64_t cycle_limit) {
+  const uint64_t start = cycle_;
+  while (failures_ < kFailureLimit) {
+    tick();
+
+    // A load or store that fails its checks stops the unit, so the rest is never sent
+    const bool sent = next_command_ == commands_.size() || expect_stop_;
+    if (sent && commits_ >= expected_commits_ && results_received_ >= expected_results_) break;
+
+    if (cycle_ - last_commit_cycle_ > kCommitTimeout) {
+      fail("watchdog: no commit for " + std::to_string(kCommitTimeout) + " cycles, " +
+           std::to_string(commits_) + " of " + std::to_string(expected_commits_) +
+           " commits, " + std::to_string(next_command_) + " of " +
+           std::to_string(commands_.size()) + " commands sent, " +
+           std::to_string(results_received_) + " of " + std::to_string(expected_results_) +
+           " results, STATUS " + hex(apb_read(kRegStatus)));
+      return false;
+    }
+    if (cycle_ - start > cycle_limit) {
+      fail("watchdog: cycle bound " + std::to_string(cycle_limit) + " exceeded");
+      return false;
+    }
+  }
+  return finish();
+}
+
+bool TopBench::run_to_commit(uint64_t commit) {
+  while (commits_ < commit && failures_ < kFailureLimit) {
+    tick();
+    if (cycle_ - last_commit_cycle_ > kCommitTimeout) {
+      fail("watchdog: no commit for " + std::to_string(kCommitTimeout) + " cycles, " +
+           std::to_string(commits_) + " commits");
+      return false;
+    }
+  }
+  return commits_ >= commit;
+}
+
+bool TopBench::finish() {
+  // Wait for every effect to land, then look for stray commits and results
+  const uint32_t settled = kStatusIdle | kStatusQuiescent;
+  uint32_t status = 0;
+  for (int poll = 0; poll < 200; poll++) {
+    status = apb_read(kRegStatus);
+    if ((status & (kStatusBusy | settled)) == (expect_stop_ ? kStatusBusy : settled)) break;
+    for (int count = 0; count < 16; count++) tick();
+  }
+  if (expect_stop_) {
+    expect_equal("STATUS.BUSY after a failed check", kStatusBusy, status & kStatusBusy);
+  } else {
+    expect_equal("STATUS.IDLE and QUIESCENT at the end", settled,
+                 status & (kStatusBusy | settled));
+  }
+  for (int count = 0; count < 64; count++) tick();
+  expect_equal("commits", expected_commits_, commits_);
+  expect_equal("results", expected_results_, results_received_);
+
+  check_images();
+  check_committed_registers();
+  check_error_interrupt();
+  return failures_ == 0;
+}
+
+void TopBench::check_error_interrupt() {
+  const uint32_t error = model_->error_bits();
+  const bool raised = error != 0;
+  expect_equal("IRQ_STATUS.ERROR", raised, (apb_read(kRegIrqStatus) & kIrqError) != 0);
+
+  apb_write(kRegIrqEn, kIrqError);
+  tick();
+  expect_equal("irq_o with IRQ_EN.ERROR set", raised, dut_->irq_o);
+
+  apb_write(kRegError, error);
+  model_->clear_errors(error);
+  apb_write(kRegIrqStatus, kIrqError);
+  tick();
+  expect_equal("ERROR after its write-one-to-clear", 0, apb_read(kRegError));
+  expect_equal("irq_o after clearing IRQ_STATUS.ERROR", 0, dut_->irq_o);
+  apb_write(kRegIrqEn, 0);
+}
+
+void TopBench::check_reset_state() {
+  expect_equal("ERROR after reset", 0, apb_read(kRegError));
+  expect_equal("FLAGS after reset", 0, apb_read(kRegFlags));
+  expect_equal("IRQ_EN after reset", 0, apb_read(kRegIrqEn));
+  expect_equal("MODE after reset", kModeReset, apb_read(kRegMode));
+  for (int level = 0; level < nvp::kLevels; level++) {
+    expect_equal("LOOP" + std::to_string(level) + ".active after reset", 0,
+                 (apb_read(kRegLoop0 + 12 * level) >> 16) & 1);
+  }
+  expect_equal("FILL after reset", 0, apb_read(kRegFill));
+  for (uint32_t offset = 0; offset < 12 * nvp::kAregs; offset += 4) {
+    expect_equal("A" + std::to_string(offset / 12) + " word " + std::to_string(offset % 12 / 4) +
+                     " after reset",
+                 0, apb_read(kRegAreg0 + offset));
+  }
+}
+
+void TopBench::check_images() {
+  if (!backdoor_ready()) return;
+  int mismatches = 0;
+
+  for (uint32_t word = 0; word < nvp::kTcmWords; word++) {
+    const uint32_t expected = model_->tcm(word);
+    const uint32_t actual = tcm_read(word);
+    if (expected != actual && ++mismatches <= 8) {
+      expect_equal("TCM word " + hex(word) + " (byte " + hex(4 * word) + ")", expected, actual);
+    }
+  }
+  for (int reg = 0; reg < nvp::kRegs; reg++) {
+    for (int elem = 0; elem < nvp::kElems; elem++) {
+      const uint32_t expected = model_->vreg(reg, elem);
+      const uint32_t actual = vreg_read(reg, elem);
+      if (expected != actual && ++mismatches <= 16) {
+        const std::string name = "v" + std::to_string(reg) + "[" + std::to_string(elem) + "]";
+        expect_equal(name, expected, actual);
+      }
+    }
+  }
+  if (mismatches > 16) fail(std::to_string(mismatches) + " image mismatches in total");
+}
+
+void TopBench::check_committed_registers() {
+  expect_equal("ERROR", model_->error_bits(), apb_read(kRegError));
+  expect_equal("FLAGS", model_->flag_bits(), apb_read(kRegFlags));
+  expect_equal("MODE", model_->mode(), apb_read(kRegMode));
+
+  for (int level = 0; level < nvp::kLevels; level++) {
+    const uint32_t base = kRegLoop0 + 12 * level;
+    const nvp::LoopLevel& want = last_state_.loop[level];
+    const std::string name = "LOOP" + std::to_string(level);
+    expect_equal(name + " word 0", (uint32_t(want.active) << 16) | want.remaining, apb_read(base));
+    if (level_armed_[level]) {
+      expect_equal(name + " start", want.start, apb_read(base + 4));
+      expect_equal(name + " last", want.last, apb_read(base + 8));
+    }
+  }
+  expect_equal("FILL", (uint32_t(last_state_.filling) << 8) | last_state_.fill, apb_read(kRegFill));
+
+  for (int n = 0; n < nvp::kAregs; n++) {
+    const uint32_t base = kRegAreg0 + 12 * n;
+    const std::string name = "A" + std::to_string(n);
+    expect_equal(name + ".ADDR", last_state_.areg[n].addr, apb_read(base));
+    expect_equal(name + ".BASE", last_state_.areg[n].base, apb_read(base + 4));
+    expect_equal(name + ".LENGTH", last_state_.areg[n].length, apb_read(base + 8));
+  }
+}

@@ -1,0 +1,270 @@
+// Test cases of the top-level testbench, one per +test=NAME
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <functional>
+#include <map>
+#include <memory>
+#include <sstream>
+#include <string>
+
+#include "Vtb_top.h"
+#include "nvp_asm.h"
+#include "programs.h"
+#include "top_bench.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kRegFlags = 0x010;
+constexpr uint32_t kRegIrqEn = 0x014;
+constexpr uint32_t kRegMode = 0x020;
+constexpr uint32_t kIdValue = 0x4E561008;
+constexpr uint32_t kModeReset = 64 | (2u << 7) | (1u << 9);
+
+constexpr int kRandomItems = 300;
+constexpr uint32_t kRandomSeeds = 6;
+constexpr uint64_t kCycleBound = 3'000'000;
+constexpr double kFirTarget = 0.90;
+
+struct Options {
+  std::string test;
+  uint32_t seed = 1;
+  std::string results = "build/top/results.txt";
+  std::string program;
+};
+
+using Case = std::function<bool(TopBench&, const Options&)>;
+
+// Reset, identification and the APB error responses, before every case
+void start(TopBench& bench) {
+  bench.reset(4);
+  bench.check_reset_state();
+
+  const uint32_t id = bench.apb_read(kRegId);
+  bench.expect_equal("ID", kIdValue, id);
+  bench.set_slots((id & 0xFF) ? (id & 0xFF) : nvp::kResultSlots);
+
+  bench.apb_write(kRegIrqEn, 0xF, 0x1, true);
+  bench.expect_equal("IRQ_EN after a refused write", 0, bench.apb_read(kRegIrqEn));
+  bench.apb_write(kRegMode, kModeReset, 0xF, false);
+  bench.expect_equal("MODE", kModeReset, bench.apb_read(kRegMode));
+}
+
+bool run_program(TopBench& bench, const nvp::Program& program, const Traffic& traffic) {
+  start(bench);
+  bench.load(program, traffic);
+  return bench.run(kCycleBound);
+}
+
+bool fir(TopBench& bench, const Options& options) {
+  start(bench);
+  const nvp::FirData data = nvp::fir_data(options.seed);
+  bench.load(nvp::fir_q31(data), Traffic{}, true);
+
+  // MODE and FLAGS refuse APB writes while the kernel runs
+  if (bench.run_to_commit(1000)) {
+    const uint32_t mode = bench.dut().mode_o;
+    bench.apb_write(kRegMode, 8, 0xF, true);
+    bench.expect_equal("MODE after a refused write", mode, bench.apb_read(kRegMode));
+    bench.apb_write(kRegFlags, 0x1F, 0xF, true);
+  }
+  const bool passed = bench.run(kCycleBound);
+
+  // The design's own output block, for the accuracy check against scipy
+  const std::string folder = options.results.substr(0, options.results.find_last_of('/') + 1);
+  nvp::write_fir_files(folder.empty() ? "." : folder, data,
+                       [&bench](uint32_t word) { return bench.tcm_read(word); });
+
+  const MacWindow& window = bench.mac_window();
+  const double utilization = window.utilization();
+  char line[256];
+  std::snprintf(line, sizeof line,
+                "fir_q31 Q31 MAC utilization %.1f%% (%llu MAC cycles in %llu, first to last MAC "
+                "group, testbench measurement), target %.0f%% %s\n",
+                100.0 * utilization, static_cast<unsigned long long>(window.busy),
+                static_cast<unsigned long long>(window.busy ? window.last - window.first + 1 : 0),
+                100.0 * kFirTarget, utilization >= kFirTarget ? "met" : "missed");
+  std::fputs(line, stdout);
+  if (FILE* file = std::fopen(options.results.c_str(), "a")) {
+    std::fputs(line, file);
+    std::fclose(file);
+  } else {
+    bench.fail("cannot write " + options.results);
+  }
+  return passed;
+}
+
+// Reset alone in mid-traffic, with a command and an APB read held through it,
+// then the same program from the start
+bool reset_mid(TopBench& bench, const nvp::Program& program, const Traffic& traffic,
+               uint64_t reset_commit) {
+  start(bench);
+  bench.load(program, traffic);
+  if (!bench.run_to_commit(reset_commit)) return false;
+  for (uint32_t count = bench.rng()() % 16; count > 0; count--) bench.tick();
+
+  bench.set_reset(true);
+  bench.apb_start(false, kRegId, 0, 0);
+  for (int count = 0; count < 3; count++) bench.tick();
+  bench.set_reset(false);
+  bench.apb_abort();
+  bench.drop_traffic();
+  bench.tick();
+  bench.tick();
+
+  bench.check_reset_state();
+  bench.load(program, traffic);
+  return bench.run(kCycleBound);
+}
+
+// Transfers on the command, APB and result ports in the first cycle after reset
+bool reset_first(TopBench& bench, const Options&) {
+  nvp::Program traffic_program;
+  traffic_program.name = "reset_first_traffic";
+  for (uint32_t n = 0; n < nvp::kResultSlots; n++) {
+    traffic_program.commands.push_back(nvp::ret(0xA0000000 | n));
+  }
+  for (uint32_t n = 0; n < 150; n++) {
+    traffic_program.commands.push_back(nvp::seta(n % nvp::kAregs, 0x40 * n));
+    traffic_program.commands.push_back(nvp::adda(n % nvp::kAregs, 4));
+  }
+
+  nvp::Program program;
+  program.name = "reset_first";
+  program.commands = {nvp::ret(0xC0DE0001), nvp::geta(0), nvp::ret(0xC0DE0002)};
+
+  // Results stay queued while commands keep flowing, then reset hits
+  start(bench);
+  bench.load(traffic_program, Traffic{0, 100});
+  for (int count = 0; count < 120; count++) bench.tick();
+  if (!bench.dut().res_valid_o) bench.fail("no result waiting before the reset");
+
+  bench.set_reset(true);
+  bench.load(program, Traffic{0, 0});
+  for (int count = 0; count < 3; count++) bench.tick();
+  bench.set_reset(false);
+  const uint64_t release = bench.cycle();
+  bench.tick();
+  bench.tick();
+
+  bench.apb_start(false, kRegId, 0, 0);
+  bench.tick();
+  bench.expect_equal("cycle of the first command transfer after reset", release + 2,
+                     bench.last_accept_cycle());
+  for (int count = 0; count < 8 && bench.apb_busy(); count++) bench.tick();
+  if (bench.apb_busy()) {
+    bench.fail("APB read of ID in the first cycle after reset did not complete");
+    bench.apb_abort();
+  } else {
+    bench.expect_equal("ID read in the first cycle after reset", kIdValue, bench.apb_rdata());
+    bench.expect_equal("PSLVERR of that read", 0, bench.apb_error());
+  }
+  return bench.run(kCycleBound);
+}
+
+// Commands from a text file, one "instr scalar0 scalar1" in hex per line
+bool program_file(TopBench& bench, const Options& options) {
+  nvp::Program program;
+  program.name = options.program;
+  std::ifstream file(options.program);
+  if (!file) {
+    bench.fail("cannot read +program=" + options.program);
+    return false;
+  }
+  std::string line;
+  while (std::getline(file, line)) {
+    std::istringstream fields(line);
+    nvp::Command command{};
+    if (fields >> std::hex >> command.instr >> command.scalar0 >> command.scalar1) {
+      program.commands.push_back(command);
+    }
+  }
+  return run_program(bench, program, Traffic{0, 0});
+}
+
+std::map<std::string, Case> cases() {
+  std::map<std::string, Case> all;
+  all["fir"] = fir;
+  all["file"] = program_file;
+  all["reset_mid"] = [](TopBench& bench, const Options& options) {
+    const nvp::Program program = nvp::random_program(options.seed + 100, kRandomItems);
+    return reset_mid(bench, program, Traffic{20, 30}, 400);
+  };
+  all["reset_mid_fir"] = [](TopBench& bench, const Options& options) {
+    return reset_mid(bench, nvp::fir_q31(nvp::fir_data(options.seed)), Traffic{10, 20}, 20000);
+  };
+  all["reset_first"] = reset_first;
+
+  for (const nvp::Program& program : nvp::directed_programs()) {
+    const std::string name = program.name;
+    all[name] = [name](TopBench& bench, const Options&) {
+      for (const nvp::Program& candidate : nvp::directed_programs()) {
+        if (candidate.name == name) return run_program(bench, candidate, Traffic{15, 25});
+      }
+      return false;
+    };
+  }
+
+  all["random"] = [](TopBench& bench, const Options& options) {
+    return run_program(bench, nvp::random_program(options.seed, kRandomItems), Traffic{30, 40});
+  };
+  for (uint32_t seed = 1; seed <= kRandomSeeds; seed++) {
+    all["random_" + std::to_string(seed)] = [seed](TopBench& bench, const Options&) {
+      return run_program(bench, nvp::random_program(seed, kRandomItems), Traffic{30, 40});
+    };
+  }
+  return all;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options options;
+  bool seed_given = false;
+  for (int index = 1; index < argc; index++) {
+    const std::string argument = argv[index];
+    if (argument.rfind("+test=", 0) == 0) options.test = argument.substr(6);
+    if (argument.rfind("+results=", 0) == 0) options.results = argument.substr(9);
+    if (argument.rfind("+program=", 0) == 0) options.program = argument.substr(9);
+    if (argument.rfind("+seed=", 0) == 0) {
+      options.seed = static_cast<uint32_t>(std::strtoul(argument.c_str() + 6, nullptr, 0));
+      seed_given = true;
+    }
+  }
+
+  const std::map<std::string, Case> all = cases();
+  if (options.test == "list") {
+    for (const auto& entry : all) std::printf("%s\n", entry.first.c_str());
+    return 0;
+  }
+  const auto selected = all.find(options.test);
+  if (selected == all.end()) {
+    std::printf("unknown test '%s', +test=list names them\nTEST FAILED\n", options.test.c_str());
+    return 1;
+  }
+
+  // Random initial state from a fixed seed unless +verilator+seed+ says otherwise
+  auto context = std::make_unique<VerilatedContext>();
+  context->randReset(2);
+  context->randSeed(static_cast<int>(options.seed * 7919 + 17));
+  context->commandArgs(argc, argv);
+
+  uint32_t bench_seed = options.seed;
+  if (!seed_given) {
+    for (char letter : options.test) bench_seed = bench_seed * 31 + static_cast<uint8_t>(letter);
+  }
+  TopBench bench(context.get(), options.test, bench_seed);
+  const bool passed = selected->second(bench, options);
+
+  std::printf("%s: %llu cycles, %llu commits\n", options.test.c_str(),
+              static_cast<unsigned long long>(bench.cycle()),
+              static_cast<unsigned long long>(bench.commits()));
+  if (passed && bench.failures() == 0) {
+    std::printf("TEST PASSED\n");
+    return 0;
+  }
+  std::printf("TEST FAILED (%d errors)\n", bench.failures());
+  return 1;
+}
