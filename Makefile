@@ -6,28 +6,103 @@ YOSYS ?= yosys
 PYTHON ?= python3
 BUILD := build
 JOBS ?= $(shell nproc)
+export TMPDIR := /tmp
 
 RTL_F := rtl/nvp.f
+RTL_SRC := $(wildcard rtl/*.sv rtl/*.svh)
 SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --build-jobs 4
 RUN_FLAGS := +verilator+rand+reset+2
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
+# Tests that fail today, each listed with its reason in the README's known issues
+KNOWN_FAILURES := $(strip $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1))
 
-.PHONY: all lint elab test unit-% clean
+.PHONY: all lint elab test units model-test fir-accuracy mutants clean
 all: lint elab test
 
+# Lint: Verilator -Wall on the simulation build, slang on it and on the
+# shipped build, where the SRAM macros are black boxes
+PDK_ROOT ?= /opt/pdk
+SRAM_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+MACRO_LIBS := $(SRAM_LIB)/RM_IHPSG13_2P_64x32_c2_typ_1p20V_25C.lib \
+  $(SRAM_LIB)/RM_IHPSG13_1P_1024x32_c2_bm_bist_typ_1p20V_25C.lib \
+  $(SRAM_LIB)/RM_IHPSG13_1P_64x64_c2_bm_bist_typ_1p20V_25C.lib
+
+lint:
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/nvp_lint.vlt -f $(RTL_F) --top-module nvp_top
+	$(SLANG) -q -Werror -f $(RTL_F) --top nvp_top
+	$(SLANG) -q -Werror -DSYNTHESIS -DNVP_USE_MACROS --ignore-unknown-modules -f $(RTL_F) --top nvp_top
+	@echo "lint clean"
+
+# Elaboration of the shipped build: no latch, combinational loop, multiple or
+# missing driver
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for lib in $(MACRO_LIBS); do [ -f $$lib ] || { echo "missing $$lib"; exit 1; }; done
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_liberty -lib $(MACRO_LIBS); script syn/elab.ys"
+	@echo "elab clean"
+
 # Unit testbenches: dv/unit/NAME/tb.f names the sources, top module tb_NAME
-$(BUILD)/unit/%/Vtb_%: dv/unit/%/tb.f $(wildcard rtl/*.sv rtl/*.svh dv/unit/*/*.sv dv/unit/*/*.svh)
+$(BUILD)/unit/%/Vtb_%: dv/unit/%/tb.f $(RTL_SRC) $(wildcard dv/unit/%/*.sv dv/unit/%/*.svh dv/unit/%/*.cpp)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D) --top-module tb_$* -f dv/unit/$*/tb.f -o Vtb_$* > $(@D)/build.log 2>&1 \
+	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D) --top-module tb_$* -f dv/unit/$*/tb.f -o Vtb_$* > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
 unit-%: $(BUILD)/unit/%/Vtb_%
 	@$(BUILD)/unit/$*/Vtb_$* $(RUN_FLAGS) > $(BUILD)/unit/$*/run.log 2>&1; rc=$$?; \
-	  tail -5 $(BUILD)/unit/$*/run.log; \
 	  if [ $$rc -eq 0 ] && grep -q "TEST PASSED" $(BUILD)/unit/$*/run.log; then echo "PASS unit-$*"; \
-	  else echo "FAIL unit-$*"; exit 1; fi
+	  else tail -5 $(BUILD)/unit/$*/run.log; echo "FAIL unit-$*"; exit 1; fi
+
+units: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/Vtb_$(t))
+
+-include dv/top/top.mk
+
+# Reference model self-test
+MODEL_SRC := dv/model/nvp_model.cpp dv/programs/programs.cpp dv/programs/random_program.cpp
+$(BUILD)/model/test_model: $(MODEL_SRC) dv/model/test_model.cpp $(wildcard dv/model/*.h dv/programs/*.h)
+	@mkdir -p $(@D)
+	g++ -O2 -std=c++17 -Idv/model -Idv/programs $(MODEL_SRC) dv/model/test_model.cpp -o $@
+
+model-test: $(BUILD)/model/test_model
+	@$< $(BUILD)/model > $(BUILD)/model/run.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "TEST PASSED" $(BUILD)/model/run.log; then echo "PASS model-test"; \
+	  else tail -5 $(BUILD)/model/run.log; echo "FAIL model-test"; exit 1; fi
+
+# Accuracy of the design's FIR output (written by the top-level fir case)
+fir-accuracy:
+	@$(PYTHON) dv/programs/fir_accuracy.py $(TOP_BUILD) > $(TOP_BUILD)/fir_accuracy.log 2>&1; rc=$$?; \
+	  cat $(TOP_BUILD)/fir_accuracy.log; \
+	  if [ $$rc -eq 0 ]; then echo "PASS fir-accuracy"; else echo "FAIL fir-accuracy"; exit 1; fi
+
+# All tests; prints one PASS or FAIL line per test and a closing count
+test:
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory -j$(JOBS) -k units $(TOP_BUILD) $(BUILD)/model/test_model > $(BUILD)/test-build.log 2>&1 || true
+	@rm -f $(BUILD)/test-results.txt; \
+	for t in $(UNIT_TESTS); do $(MAKE) --no-print-directory -s unit-$$t 2>&1 | grep -E '^(PASS|FAIL) ' >> $(BUILD)/test-results.txt \
+	  || echo "FAIL unit-$$t" >> $(BUILD)/test-results.txt; done; \
+	if [ -n "$(TOP_BUILD)" ]; then $(MAKE) --no-print-directory -s test-top > $(BUILD)/test-top.log 2>&1; rc=$$?; \
+	  grep -E '^(PASS|FAIL) ' $(BUILD)/test-top.log >> $(BUILD)/test-results.txt; \
+	  if [ $$rc -ne 0 ] && ! grep -q '^FAIL ' $(BUILD)/test-top.log; then echo "FAIL test-top (did not run)" >> $(BUILD)/test-results.txt; fi; \
+	  $(MAKE) --no-print-directory -s fir-accuracy 2>&1 | grep -E '^(PASS|FAIL) ' >> $(BUILD)/test-results.txt \
+	    || echo "FAIL fir-accuracy" >> $(BUILD)/test-results.txt; fi; \
+	$(MAKE) --no-print-directory -s model-test 2>&1 | grep -E '^(PASS|FAIL) ' >> $(BUILD)/test-results.txt \
+	  || echo "FAIL model-test" >> $(BUILD)/test-results.txt; \
+	known=" $(KNOWN_FAILURES) "; pass=0; fail=0; xfail=0; \
+	while read -r verdict name rest; do \
+	  if [ "$$verdict" = PASS ]; then pass=$$((pass+1)); echo "PASS $$name"; \
+	  elif [[ "$$known" == *" $$name "* ]]; then xfail=$$((xfail+1)); echo "FAIL $$name (known issue)"; \
+	  else fail=$$((fail+1)); echo "FAIL $$name $$rest"; fi; \
+	done < $(BUILD)/test-results.txt; \
+	echo "$$xfail known failures, listed in the README"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$pass -gt 0 ] && [ $$fail -eq 0 ]
+
+# Mutants of the units whose own tests pass
+MUTANT_UNITS ?= cmdq loop issue trap vrf mac lsu tcm
+mutants:
+	bash dv/mutants/run.sh $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

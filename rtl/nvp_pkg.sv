@@ -447,7 +447,7 @@ package nvp_pkg;
   localparam logic [11:0] NVP_REG_TRAP_POS   = 12'h034;
   localparam logic [11:0] NVP_REG_TRAP_SCALAR = 12'h038;
   localparam logic [11:0] NVP_REG_LOOP0      = 12'h040;
-  localparam logic [11:0] NVP_REG_FILL       = 12'h058;
+  localparam logic [11:0] NVP_REG_FILL       = 12'h064;
   localparam logic [11:0] NVP_REG_AREG0      = 12'h100;
   localparam logic [11:0] NVP_REG_PROT0      = 12'h200;
   localparam logic [11:0] NVP_REG_WATCH0     = 12'h240;

@@ -11,7 +11,10 @@ module nvp_ram_2p #(
   localparam int unsigned AddrW = $clog2(Words)
 ) (
   input  logic             clk_i,
+  // only the model's assertions use the reset
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic             rst_ni,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic             rd_en_i,
   input  logic [AddrW-1:0] rd_addr_i,
   output logic [Width-1:0] rd_data_o,
@@ -22,6 +25,11 @@ module nvp_ram_2p #(
 
 `ifdef NVP_USE_MACROS
   if (Words == 64 && Width == 32) begin : g_macro
+    // the write port's read data is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [Width-1:0] write_port_dout;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     RM_IHPSG13_2P_64x32_c2 u_macro (
       .A_CLK  (clk_i),
       .A_MEN  (rd_en_i),
@@ -38,7 +46,7 @@ module nvp_ram_2p #(
       .B_ADDR (wr_addr_i),
       .B_DIN  (wr_data_i),
       .B_DLY  (1'b1),
-      .B_DOUT ()
+      .B_DOUT (write_port_dout)
     );
   end else begin : g_bad_size
     $error("nvp_ram_2p: no macro of this size");

@@ -1,0 +1,15 @@
+# Whole-design elaboration check of the shipped build
+read_slang -DSYNTHESIS -DNVP_USE_MACROS -f rtl/nvp.f --top nvp_top
+hierarchy -check -top nvp_top
+proc
+
+# latches, combinational loops, conflicting drivers, used nets without a driver
+check -assert -nolatches
+flatten
+opt_expr -mux_undef
+opt_clean -purge
+check -assert -nolatches
+
+# a top-level output without a driver becomes an $anyseq cell here
+setundef -undriven -anyseq o:*
+select -assert-none t:$anyseq
