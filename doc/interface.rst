@@ -116,7 +116,8 @@ TCM                         128 KiB, byte addressed, 32-bit words
 
 Reset values: VL 64, rounding half-even, saturation on, binary32 round to
 nearest even, flush-to-zero off, traps disabled, all address registers zero,
-no loop active, flags clear. Vector registers, accumulators, the loop buffer and
+no loop active, flags clear, protection regions and watchpoints disabled and
+zero. Vector registers, accumulators, the loop buffer and
 the TCM are not reset and hold unknown values until written.
 
 Instruction encoding
@@ -144,7 +145,9 @@ Bits      Field     Meaning
 26:25     RND       Fixed-point rounding, or binary32 rounding for UNIT 2
 24        SAT_EN    1: use SAT instead of the mode register
 23        SAT       1 saturate, 0 wrap
-22        POSTMOD   1: add S1 to AR.ADDR (control unit and loads and stores)
+22        POSTMOD   1: add S1 to AR.ADDR after this instruction's own use of it
+                    (SETA, GETA, loads and stores, and MAC or binary32
+                    instructions with SRC 2)
 21        WB        MAC: also write the rounded accumulator to VD
 20:15     SHIFT     Extra right shift of an accumulator or product
 14        Q15       Fixed-point format: 0 Q31, 1 Q15 pair
@@ -157,7 +160,10 @@ Bits      Field     Meaning
 
 An undefined encoding is one whose UNIT is 6 or 7, whose FUNC is not listed
 below, whose SRC is 3, whose AMODE is 3, or which breaks a rule of its own
-table (a LOOP body length of 0 or over 64, a SETVL value of 0 or over 64).
+table (a LOOP body length of 0 or over 64, a SETVL value of 0 or over 64,
+SRC 2 on an instruction that has no b operand or is not a MAC or binary32
+instruction, a VROTK with LOG2N of 0 or over 12, a VBFLY with IMM over 5, CIRC
+with indexed addressing). SRC 3 and AMODE 3 are undefined on every unit.
 
 Rejected commands
 -----------------
@@ -169,9 +175,14 @@ other effect. Rejections are:
 
 - an undefined encoding (ERROR.UNDEFINED);
 - a LOOP that would open a fourth level (ERROR.NESTING);
-- a LOOP whose body would make the outermost body longer than 64 entries
+- a nested LOOP whose body would end past entry 63 of the outermost body
   (ERROR.BODY);
-- a LOOP whose body ends past the body of the loop around it (ERROR.OVERLAP).
+- any other nested LOOP whose body ends past the body of the loop around it
+  (ERROR.OVERLAP).
+
+One command sets one bit, in the priority UNDEFINED, NESTING, BODY, OVERLAP.
+Decode checks the loop structure as commands arrive, so a command inside a
+body that is skipped at run time is still checked.
 
 A rejected LOOP becomes a NOP and its body instructions then run as plain
 instructions of the enclosing body or program. A LOOP counts as one entry of
@@ -186,10 +197,11 @@ FUNC      Name    Effect
 0         NOP     Nothing
 1         LOOP    Run the next IMM instructions (the body, 1 to 64 entries)
                   S0[15:0] times. A count of 0 skips the body
-2         SETVL   VL = S0[6:0], which must be 1 to 64
+2         SETVL   VL = S0[6:0], which must be 1 to 64 (S0 above bit 6 is
+                  ignored)
 3         SETMODE Rounding, saturation, binary32 rounding, flush-to-zero and
-                  trap enables from S0, in the MODE register layout. VL is not
-                  changed
+                  trap enables from S0[14:7], in the MODE register layout. VL
+                  is not changed
 4         SETA    AR.ADDR = S0. With POSTMOD, S1 is then added
 5         SETAB   AR.BASE = S0, AR.LENGTH = S1
 6         GETA    Returns AR.ADDR on the result port, before any POSTMOD of the
@@ -217,6 +229,36 @@ without effect. Bodies may end together: an instruction that is the last entry
 of two or three levels ends the inner ones first and then steps the outer
 ones. Looping adds no cycle.
 
+Commit order and the committed loop state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Instructions commit one at a time in program order, and the committed state
+(LOOPn, FILL, An, MODE) changes only at a commit. Every fetched instruction
+commits exactly once: a LOOP once each time it is fetched, a body entry once
+per iteration, each entry of a skipped body (count 0) once as a NOP, and a
+rejected command once as a NOP.
+
+Level 0 is the outermost loop. Loop buffer positions count from 0 at the first
+entry of the outermost body. When a LOOP with a count of 1 or more commits, the
+level it opens becomes active with ``remaining`` equal to its count, ``start``
+the position of its first body entry and ``last`` the position of its last
+body entry. When the last entry of the innermost active level commits, that
+level's ``remaining`` drops by one, and at zero the level becomes inactive
+(start and last keep their values). Only when a level ends this way does the
+same entry step the next level out, if it is that level's last entry too. So an
+entry that ends two levels steps the outer one once per full run of the inner
+one. A LOOP with a count of 0 leaves its level inactive and its other fields
+unchanged.
+
+FILL counts the entries of the outermost body written to the buffer during its
+first iteration, as of the last committed instruction (the highest committed
+position plus one, skipped entries included). The commit of the outermost LOOP
+sets FILL to 0 and FILL.FILLING. FILLING clears when the last entry of the
+outermost body commits for the first time, and FILL then stays at the body
+length until the outermost loop ends, when it returns to 0. A LOOP that opens
+a new outermost body starts again at position 0, and it is held until every
+instruction fetched from the buffer has committed.
+
 Post-modify and circular addressing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -238,7 +280,9 @@ Operand a is element i of VS1. Operand b is element i of VS2 (SRC 0), S0
 (SRC 1), or element ``AR.ADDR[5:0]`` of register ``VS2 + AR.ADDR[7:6]``
 (SRC 2, the register number wraps at 32). An element operand is read once, with
 the first group the instruction issues, and is the same value for every
-element. Operand c is element i of VS3.
+element. The element index may be at or above VL. With POSTMOD, S1 is then
+added to AR.ADDR (circular with CIRC), which steps through a table of
+coefficients. Operand c is element i of VS3.
 
 In Q31 format an element is one signed 32-bit value with 31 fraction bits. In
 Q15 format an element is two signed 16-bit values, each with 15 fraction bits,
@@ -320,9 +364,11 @@ AMODE                     A(i)
 2 indexed                 ``X + VS2[i]`` (a signed byte offset)
 ========================= ====================================================
 
-With CIRC (unit stride and strided only) every address is wrapped into
-[BASE, BASE+LENGTH), as for post-modify. The bound is ``8 * |stride| <=
-LENGTH`` and X inside the buffer. CIRC with indexed addressing is undefined.
+With CIRC (unit stride and strided only) every address is reduced into
+[BASE, BASE+LENGTH), that is ``BASE + ((X - BASE + i * stride) mod LENGTH)``.
+The bound is ``8 * |stride| <= LENGTH`` and X inside the buffer. Within the
+bound one conditional correction per group base and one per element are
+enough, which is how the hardware does it.
 
 Each group is checked as a whole before any of its data moves. An element
 fails if its address is not a multiple of 4 (alignment), lies outside the TCM
@@ -333,7 +379,135 @@ built in this release (see the README), so a failing check stops the unit.
 Post-modify with POSTMOD adds S1 to AR.ADDR (circular with CIRC).
 
 Memory order. Loads and stores of the unit take effect in program order as
-seen by the unit itself. Every word access is atomic.
+seen by the unit itself. When two elements of one store write the same word,
+the higher element wins. Every word access is atomic.
+
+binary32 instructions (UNIT 2)
+------------------------------
+
+Elements are IEEE 754 binary32 values. Operand a is VS1, b is chosen by SRC as
+for the fixed-point unit, and c is VS3. The rounding mode is RND (0 to nearest
+even, 1 toward zero, 2 down, 3 up) when RND_EN is set, and MODE.FRM otherwise.
+
+=========== ====================================================================
+FUNC        Effect on element i
+=========== ====================================================================
+0 VFADD     ``a + b``
+1 VFSUB     ``a - b``
+2 VFMUL     ``a * b``
+3 VFMA      ``a * b + c`` with a single rounding
+4 VFMS      ``a * b - c`` with a single rounding
+5 VFNMA     ``-(a * b) + c`` with a single rounding
+6 VFMIN     The smaller operand, -0 below +0. With one quiet NaN the other
+            operand is returned
+7 VFMAX     The larger operand, as VFMIN
+8 VFEQ      All ones if a = b, else 0. Quiet compare
+9 VFLT      All ones if a < b, else 0. Signalling compare
+10 VFLE     All ones if a <= b, else 0. Signalling compare
+11 VFABS    a with the sign bit cleared, no flags
+12 VFNEG    a with the sign bit inverted, no flags
+13 VFCVTQ   Q31 a to binary32, ``a * 2^-31`` rounded
+14 VQCVTF   binary32 a to Q31, ``a * 2^31`` rounded to an integer and clamped to
+            [-2^31, 2^31-1]. A NaN gives 2^31-1. A clamped or NaN input raises
+            invalid
+=========== ====================================================================
+
+A NaN result is always the quiet NaN 0x7FC00000. Invalid, overflow, underflow
+and inexact follow IEEE 754, with tininess detected after rounding. Without
+flush-to-zero subnormal inputs and results are handled in full. With
+MODE.FTZ set a subnormal input is read as a zero of the same sign, and a result
+that would be subnormal after rounding is written as a zero of the same sign
+and raises underflow and inexact. The sticky flags collect the flags of every
+element below VL when its group writes.
+
+With MODE.TRAP_OVF (or TRAP_INV) set, an element that raises overflow (or
+invalid) traps instead of writing. The instruction then clears group by group
+at its rounding stage, so younger instructions wait for it at the horizon.
+
+Rotator instructions (UNIT 3)
+-----------------------------
+
+The rotator works on Q31 coordinates and on angles in turns, where an angle is
+an unsigned 32-bit fraction of a full turn (0x40000000 is a quarter turn). It is
+the CORDIC iteration in its circular, hyperbolic and linear modes, as in the
+generalized CORDIC of "Design of FFTs using CORDIC and Parabolic Synthesis as an
+alternative to Twiddle Factor Rotations" (section 3.5), unrolled into fixed-shift
+stages (section 3.3) with the constant gain compensated by shift and add
+(section 3.4). The top two bits of an angle select the quadrant, which is folded
+away before the iterations and restored after them, so any angle is exact to
+fold. x is VS1, y is VS2 and the third input is VS3 (SRC 0) or S0 (SRC 1).
+Two-output instructions write VD and VD+1.
+
+=========== ====================================================================
+FUNC        Effect on element i
+=========== ====================================================================
+0 VROTK     Rotation by the twiddle angle ``-k/N`` turn, N = 2^LOG2N (LOG2N
+            1 to 12), k the low LOG2N bits of the third input.
+            ``VD = x cos t - y sin t``, ``VD+1 = x sin t + y cos t``
+1 VROTA     The same rotation by the angle t given in turns by the third input
+2 VMAGPH    ``VD = sqrt(x^2 + y^2) / 2`` (Q31), ``VD+1 = atan2(y, x)`` in turns
+3 VLN       ``VD = ln(x)`` as a signed value with 25 fraction bits, for x above
+            0. x at or below 0 gives 0x80000000
+4 VEXP      ``VD = exp(x)`` in Q31 for x with 25 fraction bits at or below 0.
+            x above 0 gives 0x7FFFFFFF
+5 VCROT     Raw circular rotation of (x, y) by the angle z in turns (third input)
+6 VCVEC     Raw circular vectoring: ``VD = sqrt(x^2 + y^2) / 2``,
+            ``VD+1 = z + atan2(y, x)`` in turns
+7 VHROT     Raw hyperbolic rotation, z a Q31 value with ``|z| <= 1.118``
+8 VHVEC     Raw hyperbolic vectoring, ``|y| < |x|``
+9 VLROT     Raw linear rotation: ``VD = x``, ``VD+1 = y + x * z`` for
+            ``|z| < 1``
+10 VLVEC    Raw linear vectoring: ``VD = x``, ``VD+1 = z + y / x`` for
+            ``|y| < |x|``
+=========== ====================================================================
+
+Results are rounded to nearest and saturated to Q31, and the saturation flag is
+set when that changes a value. Rotation by index and by angle stays within
+2^-27 of the input magnitude of the exact result, and every circular result
+within 2^-24 of full scale, which is the customer's acceptance limit. The
+tighter bound is needed because the ten stages of a 1,024-point FFT add up the
+twiddle error. VLN and VEXP use range reduction by a power of two and a
+multiple of ln 2 before the hyperbolic iterations. The rotator takes two cycles
+per group.
+
+FFT scaling. A Q31 FFT must halve its data at every radix-2 stage, and once
+more before the first stage with a rotation other than a multiple of a quarter
+turn. Without that extra halving a full-scale input such as a = 0.9+0.9j,
+b = -0.9-0.9j gives (a-b)/2 = 0.9+0.9j, which rotated by 45 degrees needs 1.27
+and clips. The reference for accuracy tests is numpy.fft scaled the same way.
+
+Permute instructions (UNIT 4)
+-----------------------------
+
+The amount s is IMM, or S0[6:0] when SRC is 1. An s above VL acts as VL.
+Indices below refer to elements below VL.
+
+=========== ====================================================================
+FUNC        Effect
+=========== ====================================================================
+0 VSLUP     ``VD[i] = VS1[i-s]`` for i at or above s, else ``VS2[VL-s+i]``
+1 VSLDN     ``VD[i] = VS1[i+s]`` for i+s below VL, else ``VS2[i+s-VL]``
+2 VREDSUM   Every element of VD is the sum of VS1's elements, exact and then
+            saturated or wrapped to 32 bits (each half in Q15 format)
+3 VREDMAX   Every element of VD is the signed maximum of VS1's elements
+4 VREDMIN   The signed minimum, likewise
+5 VZIP      Interleave: element i of the sequence VS1[0], VS2[0], VS1[1],
+            VS2[1], ... goes to ``VD[i]`` for i below VL and to ``VD+1[i-VL]``
+            above. VL must be even
+6 VUNZIP    The even elements of VS1 followed by VS2 go to VD, the odd ones to
+            VD+1. VL must be even
+7 VBFLY     Butterfly exchange at distance d = 2^IMM (IMM 0 to 5): for each
+            pair (i, i+d) with bit d of i clear, ``VD[i] = VS1[i]``,
+            ``VD[i+d] = VS2[i]``, ``VD+1[i] = VS1[i+d]``,
+            ``VD+1[i+d] = VS2[i+d]``
+8 VMV       ``VD = VS1``
+9 VSPLAT    Every element of VD is S0
+10 VMVS     Element IMM[5:0] of VS1 goes to the result port
+11 VINS     ``VD = VS1`` with element IMM[5:0] replaced by S0
+=========== ====================================================================
+
+An output group that needs a later input group (a slide down, an unzip or a
+reduction) is written once that input has been read.
 
 Scalar results
 --------------
@@ -341,10 +515,87 @@ Scalar results
 GETA and RET produce one 32-bit result each. A result takes a slot of the
 result FIFO when its instruction is dispatched and becomes visible on the
 result port when the instruction commits. The FIFO has the number of slots
-given in ID.SLOTS (8). The host must have at most that many result-producing
+given in ID.SLOTS (8). A squash frees the slots of squashed instructions. The
+host must have at most that many result-producing
 commands outstanding, counted from the command transfer to the result
 transfer. When every slot is taken, dispatch waits and STATUS.RESULT_WAIT is
 set. A host that stops reading results never blocks commit.
+
+Traps
+-----
+
+Trap taking, resume, host interrupts and the debug halt are specified here but
+not built in this release (see the README). Four events stop the unit, each at
+one instruction and one element.
+
+================================ ===============================================
+Cause (TRAP_CAUSE)               Trap point
+================================ ===============================================
+1 protection fault               The first failing element of the load or
+                                 store
+2 binary32 overflow or invalid   The first excepting element, when enabled in
+                                 the instruction's mode
+3 watchpoint                     The first matching element
+4 host interrupt, 5 debug halt   See below
+================================ ===============================================
+
+When causes meet, the lowest element wins, then protection, binary32,
+watchpoint and interrupt in that order.
+
+Detection is the cycle in which a cause reaches the horizon, the oldest
+instruction that can still trap. For a host interrupt (``irq_req_i`` high) or
+a halt (CTRL.HALT) it is the cycle the request is sampled. From that cycle
+dispatch stops and no new group of an uncleared instruction issues. The trap
+point is then the horizon instruction at its first group not yet issued, once
+its issued groups have cleared. A fault among those groups wins instead, and
+the point is never below the instruction's resume element. When the horizon
+instruction has issued every group, it is allowed to clear and the rule
+applies to the next uncleared instruction. With no uncleared instruction in
+the window, the trap point is the next instruction to dispatch, at element 0.
+Trap entry takes at most 32 cycles from detection.
+
+Taking a trap squashes every instruction younger than the trapping one and
+the groups of the trapping instruction from the trap element on. Lanes below
+the trap element in its group complete. The trap record holds the cause, the
+element, the fault detail, the trapping instruction's loop buffer position and
+command FIFO slot, and the committed loop, address and mode state (LOOPn, FILL,
+An, MODE). If the trapping instruction had already read its element operand,
+that value is saved in TRAP_SCALAR and is used again on resume, so that an
+instruction whose destination overlaps the operand's register sees the value
+of the uninterrupted run. STATUS.TRAPPED (or HALTED) is set and IRQ_STATUS.TRAP
+(or HALT) raises ``irq_o`` if enabled. Committed work may still be landing
+after entry. STATUS.QUIESCENT shows when all of it has landed and the store
+buffer is empty, and the host must wait for it before it reads the TCM over
+AXI.
+
+Resume (CTRL.RESUME) waits for QUIESCENT, restarts fetch at the trapping
+instruction and runs it from the saved element, with the lanes below it masked.
+A protection fault is checked again, so the handler must fix the protection
+before it resumes. A watchpoint or binary32 cause is suppressed at the resumed
+element only if that cause has already trapped there. The trap record keeps a
+taken flag for watchpoint and one for binary32 with the saved element. A flag
+is set when its cause traps, is kept through later traps at the same element
+(an interrupt arriving before the element completes), and is cleared when the
+element completes. A suppressed binary32 element writes its IEEE default
+result and sets its sticky flag. Every event therefore traps exactly once.
+
+ABORT discards every queued command, every instruction in flight and every
+queued result and leaves the unit idle. Stores that have drained to the TCM
+stay.
+
+AXI4 slave
+----------
+
+The AXI4 slave is not built in this release and holds its ready and valid
+outputs low. When built it behaves as follows. It accepts INCR and WRAP bursts
+of up to 256 beats and FIXED bursts, sizes of 1 to 8 bytes, and narrow
+transfers with strobes. One read burst and one write burst are in progress at
+a time. Each bank gives the AXI port cycle 0 of every four, whether it is used
+or not, and the port moves up to eight beats per slot through a 64-byte read
+buffer and a 64-byte write buffer, so a burst runs at one beat per cycle. An
+address at or above 128 KiB answers SLVERR for that beat and writes nothing.
+Exclusive accesses are not supported and answer OKAY. The ID is returned
+unchanged.
 
 Register map
 ------------
@@ -370,7 +621,9 @@ Offset       Name           Acc  Contents
 0x014        IRQ_EN         RW   [0] TRAP, [1] HALT, [2] IDLE, [3] ERROR
 0x018        IRQ_STATUS     W1C  Same bits as IRQ_EN
 0x020        MODE           RW   [6:0] VL, [8:7] RND, [9] SAT, [11:10] FRM,
-                                 [12] FTZ, [13] TRAP_OVF, [14] TRAP_INV
+                                 [12] FTZ, [13] TRAP_OVF, [14] TRAP_INV. A
+                                 write with VL outside 1 to 64 is refused
+                                 with PSLVERR
 0x030        TRAP_CAUSE     RO   [2:0] cause, [6:4] fault detail, [13:8]
                                  element
 0x034        TRAP_POS       RO   [5:0] loop buffer position, [12:8] command
@@ -380,7 +633,7 @@ Offset       Name           Acc  Contents
 0x040+12n    LOOPn          RO   Committed loop level n (0 outermost): +0
                                  [15:0] remaining, [16] active; +4 [5:0] start;
                                  +8 [5:0] last entry
-0x058        FILL           RO   [6:0] committed loop buffer fill position,
+0x064        FILL           RO   [6:0] committed loop buffer fill position,
                                  [8] filling
 0x100+12n    An             RO   Committed a_n: +0 ADDR, +4 BASE, +8 LENGTH
 0x200+16n    PROTn          RW   Region n: +0 BASE, +4 LIMIT (exclusive), +8
@@ -400,8 +653,10 @@ BUSY          A command is queued or any instruction is in flight
 IDLE          Not BUSY, and not halted or trapped
 TRAPPED       A trap was taken and not yet resumed (not built)
 HALTED        A debug halt was taken and not yet resumed (not built)
-QUIESCENT     Every committed load, store and arithmetic has landed and the
-              store buffer is empty
+QUIESCENT     No dispatched instruction is still in flight and the store
+              buffer is empty. While the unit runs, the command FIFO must be
+              empty too. Halted or trapped, the commands kept for resume do
+              not count
 RESULT_WAIT   Dispatch waits for a result slot
 ============= ==================================================================
 
@@ -416,9 +671,31 @@ Concurrency
   three-source binary32 stream beside a two-source MAC stream asks for five,
   and the older stream is served first. Peak rates of different formats are
   not all available at once.
-- An APB write to a refused register while running has no effect, so its
-  order against in-flight instructions cannot matter.
-- Two commands meet only through the command FIFO, in arrival order.
+- A core access and an AXI access to the same TCM word take whichever bank
+  slot comes first, so their order is free. Every word access is atomic, so a
+  word reads as either its old or its new value, never a mix. The host orders
+  them by waiting for STATUS.QUIESCENT (or IDLE) before it reads results over
+  AXI, and by finishing its AXI writes (all B responses received) before it
+  sends the commands that read the data.
+- An AXI read and an AXI write to the same address, both in progress, are
+  ordered freely. The master orders them by waiting for the write response.
+- APB writes to MODE, FLAGS, PROTn and WATCHn are refused while running, so
+  they never meet an instruction in flight. CTRL, IRQ_EN, IRQ_STATUS and
+  ERROR may be written at any time. A mode change by instruction reaches every
+  younger instruction and no older one, because each instruction carries the
+  modes in effect when it was fetched.
+- Two commands meet only through the command FIFO, in arrival order. A result
+  leaves the result FIFO in program order.
+
+Limits
+------
+
+- Result slots: at most ID.SLOTS result-producing commands outstanding.
+- Circular addressing: ``8 * |stride| <= LENGTH``, ``|post-modify| <= LENGTH``
+  and the address inside the buffer.
+- Four group reads per cycle across all units.
+- Loops: three levels, the outermost body at most 64 entries, counts up to
+  65,535.
 
 Reset
 -----

@@ -1,0 +1,106 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second time later from the same material.
+Each row is a fault they showed with a concrete case, the fix now in the
+design or the specification, and the test or run that covers it. A row whose
+test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R1
+     - High
+     - LOOP 3 {A B C D} then LOOP 8 {E F G H}: fetch fills E and F over the buffer while the first loop is still in its last iteration, so a trap at B resumes into F
+     - A LOOP that opens a new outermost body waits until every buffer-fetched instruction has committed. The committed loop state includes the fill position. A squash rewinds the FIFO fetch pointer
+     - ``unit-loop`` (new outermost loop right after another, the same kernel twice); top-level directed programs ``loops_in_a_row`` and ``kernel_twice`` without a trap. The trap case is not built yet
+   * - R2
+     - High
+     - An enabled overflow at element 13 traps again on every resume
+     - Resume suppresses a watchpoint or binary32 cause at the resumed element only, and only once it has trapped there (see 2-3)
+     - Not built yet (trap taking)
+   * - R3
+     - High
+     - An interrupt picks element 24 of a load whose group 2 faults at element 18
+     - The interrupt point is fixed only once the issued groups have cleared, a fault among them wins, never below the resume element. An element operand is read with the first group issued
+     - Not built yet (trap taking)
+   * - R4
+     - High
+     - A stride-16 store sends 32 words to one bank and an interrupt waits 46 cycles
+     - Entry does not wait for older work to land. STATUS.QUIESCENT shows when it has
+     - Not built yet (trap taking)
+   * - R5
+     - High
+     - A squashed load leaves its destination ready bits clear and waits on itself
+     - Resume waits for QUIESCENT, sets every ready bit and empties the window
+     - Not built yet (trap taking)
+   * - R6
+     - High
+     - The biquad budget left out the y readout and the state reloads
+     - MAC forms that start from a register plus the product and write the rounded accumulator from the round stage (WB)
+     - ``unit-mac`` (VMACR, VMSUR and WB). The biquad kernel is not built yet
+   * - R7
+     - Medium
+     - Clearing the MAC only at its last issued group costs one cycle per FIR tap
+     - Instructions that cannot trap clear at dispatch
+     - ``unit-issue`` (clearance at dispatch); FIR utilization in ``test-top``
+   * - R8
+     - Medium
+     - A rotator that only meets 2^-24 gives a 1,024-point FFT 113 to 117 dB
+     - Rotation by index must reach 2^-27 of the input magnitude
+     - Not built yet (rotator)
+   * - R9
+     - Medium
+     - A binary32 stream beside a MAC stream needs five reads per cycle
+     - Four group reads per cycle is a stated limit; the oldest is served first
+     - ``unit-vrf`` (age order when requesters meet on a bank)
+   * - R10
+     - Medium
+     - A 4-word circular buffer with stride 1 wraps three elements twice in one group
+     - The specification requires ``8*|stride| <= LENGTH`` and ``|post-modify| <= LENGTH``
+     - ``unit-lsu`` (circular wrap inside one group); ``unit-loop`` (post-modify wrap at both ends)
+   * - R11
+     - Medium
+     - 20 outstanding reductions and a host that waits for idle deadlock
+     - The host keeps at most ID.SLOTS results outstanding; STATUS.RESULT_WAIT
+     - ``unit-cmdq`` (result slots); the top-level host model keeps the rule
+   * - R12
+     - Low
+     - The write rule blocked the lanes below the trap element
+     - Those lanes count as cleared when the trap is taken
+     - Not built yet (trap taking)
+   * - 2-1
+     - High
+     - A resumed binary32 MAC re-reads its scalar from v3[2] after its own group 0 overwrote it
+     - The element operand is saved in the trap record once read and used again on resume
+     - Not built yet (trap taking); rule in the specification, "Traps"
+   * - 2-2
+     - High
+     - With VL 8, a horizon instruction that has issued all its groups gives an interrupt no trap point, so it waits for the loop to end
+     - When the request is sampled, dispatch and group issue of uncleared instructions stop. A fully issued horizon instruction clears and the rule moves to the next
+     - Not built yet (interrupts); rule in the specification, "Traps"
+   * - 2-3
+     - High
+     - A watchpoint and an interrupt at the same element either lose or repeat the watchpoint
+     - Taken flags for watchpoint and binary32 with the saved element, set when the cause traps, cleared when the element completes
+     - Not built yet (trap taking); rule in the specification, "Traps"
+   * - 2-4
+     - High
+     - An undefined command inside a loop body is dropped, so the next command is pulled into the body and runs 100 times
+     - A rejected command, a rejected LOOP too, is queued as a NOP that keeps its place
+     - ``unit-cmdq`` (rejected command keeps its place); top-level directed program ``rejected_in_loop``
+   * - 2-5
+     - High
+     - A full-scale FFT input clips at the first 45-degree rotation and limits SNR to 37 dB
+     - The FFT halves the data once more before the first non-trivial rotation
+     - Not built yet (rotator and FFT); rule in the specification, "Rotator instructions"
+
+
+Rows R1 to R12 come from the first review and rows 2-1 to 2-5 from the second.
