@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+# Applies each mutant of the given units to a copy of the tree and runs its unit test
+# usage: run.sh UNIT...   (prints one line per mutant and a closing count)
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+root=$PWD
+work=build/mutants
+mkdir -p "$work"
+
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local copy=$root/$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$copy/"
+  if ! python3 "$copy/dv/mutants/mutate.py" apply "$copy/$file" "$line" "$old" "$new" 2> "$copy/apply.log"; then
+    echo "GONE $id $(cat "$copy/apply.log")"
+    return
+  fi
+  if ! make -C "$copy" -s "build/unit/$test/Vtb_$test" > "$copy/build.log" 2>&1; then
+    echo "NOBUILD $id"
+    return
+  fi
+  # a wall-clock time-out is no kill; the testbench's own cycle watchdog is
+  if timeout 600 make -C "$copy" -s "unit-$test" > "$copy/run.log" 2>&1; then
+    echo "SURVIVED $id unit-$test"
+  elif [ $? -eq 124 ]; then
+    echo "TIMEOUT $id unit-$test"
+  else
+    echo "KILLED $id unit-$test"
+  fi
+}
+export -f run_one
+export root work
+
+tail -n +2 dv/mutants/mutants.tsv | while IFS=$'\t' read -r id unit kind file line old new test; do
+  for wanted in "$@"; do
+    [ "$unit" = "$wanted" ] && printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "${test#unit-}"
+  done
+done | xargs -0 -n 7 -P "$(nproc)" bash -c 'run_one "$@"' _ | sort | tee "$work/results.txt"
+
+killed=$(grep -c '^KILLED' "$work/results.txt")
+other=$(grep -vc '^KILLED' "$work/results.txt")
+echo "$killed passed, $other failed"
+[ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
