@@ -13,9 +13,10 @@ cycle.
 File                Contents
 =================== ============================================================
 nvp_mac.sv          Decode, second operand choice, stage control, skid register,
-                    write request, ``done_o`` and ``sat_set_o``
-nvp_mac_lane.sv     Data registers of one lane, the accumulate adder and the
-                    accumulator entries
+                    M2 queue control, write request, ``done_o`` and
+                    ``sat_set_o``
+nvp_mac_lane.sv     Data registers of one lane, the M2 queue entries, the
+                    accumulate adder and the accumulator entries
 nvp_mac_mul.sv      Partial products (M1) and their sum (M2)
 nvp_mac_alu.sv      Add, subtract, shifts, compares, min, max, abs and logic on
                     one Q31 element or one Q15 half
@@ -31,25 +32,52 @@ Stage        Work
 OP           Operands a, b and c of the accepted group. b is already chosen
              (VS2, S0 or the element operand)
 M1           Four partial products, and the ALU result beside them
-M2           Sum of the partial products into the product, or the ALU result
-AC           Waits for the horizon, then reads the accumulator entry, adds,
-             and writes the entry back for lanes in the mask
+M2           Sum of the partial products into the product, or the ALU result,
+             written into a queue of five entries
+AC           Takes the head of the M2 queue once the horizon allows it, reads
+             the accumulator entry, adds, and writes the entry back for lanes
+             in the mask
 RS           Readout of the AC value to a Q31 element or a Q15 pair, held as
              the register write request until ``wr_gnt_i``
 ============ ===================================================================
 
-A group accepted in cycle t asks for its register write in cycle t+5 when
-nothing stalls, and ``done_o`` follows one cycle after the last group's write
-is granted. A group without a register write (VMAC and its kind without WB)
-still passes RS, so ``done_o`` always comes in program order.
+A group accepted in cycle t is checked against the horizon in cycle t+3 and
+asks for its register write in cycle t+5 when nothing stalls. ``done_o``
+follows one cycle after the last group's write is granted. A group without a
+register write (VMAC and its kind without WB) still passes RS, so ``done_o``
+always comes in program order.
 
 Each stage loads when the next one is empty or moving on, so a bubble closes
 up behind a stall. The chain starts at ``wr_gnt_i`` and at the horizon check
 in front of AC. A skid register in front of OP takes the group that arrives
 while OP is stuck, and ``opnd_ready_o`` is simply the skid register being
 empty. This keeps ``wr_gnt_i`` and ``horizon_i`` off the path into the
-register file's read grants. After a stall one cycle is lost while the skid
-register drains.
+register file's read grants. After a stall that reaches OP, one cycle is lost
+while the skid register drains.
+
+M2 queue
+--------
+
+The horizon check is made on the head of the M2 queue. While the head waits,
+M1 keeps pushing groups in behind it, so the multiply stages and
+``opnd_ready_o`` keep going. Once the horizon moves, AC takes one group per
+cycle from the head. At full rate the queue holds one group, and a hold of up
+to four cycles leaves ``opnd_ready_o`` high. A longer hold fills the queue and
+stalls M1.
+
+The groups taken in during a hold stay in the queue until a bubble in the
+input lets it empty, so the hold turns into extra latency rather than lost
+cycles. This matters in the Q31 FIR kernel, where each VMAC is younger than the
+load that follows it and reaches the horizon check a few cycles before that
+load has cleared. Without the queue the unit would refuse its input for those
+cycles on every tap.
+
+The queue is a shift register with the head at entry 0, which feeds AC
+directly, so AC sees no extra logic. An entry takes the next entry's group when
+that one is valid and the group from M1 otherwise. The data selects therefore
+come from the valid bits, and only the load enables depend on ``horizon_i``. A
+push is allowed in the cycle the head leaves, even with the queue full, and
+the chain from the horizon check still ends at the skid register.
 
 Multiplier
 ----------
@@ -139,7 +167,8 @@ Output           Behaviour
                  leaves RS
 ``sat_set_o``    One pulse in the cycle after a granted write in which a lane
                  of the mask saturated
-``busy_o``       Any stage, the skid register or a pending pulse is valid
+``busy_o``       Any stage, M2 queue entry, the skid register or a pending
+                 pulse is valid
 ================ ===============================================================
 
 Every accumulator update and register write of a group waits for
@@ -157,6 +186,10 @@ Assertion                    Meaning
 ``WrReqAllowed``             No write request ahead of the horizon
 ``AccWriteAllowed``          No accumulator update ahead of the horizon
 ``GntOnlyOnRequest``         No grant without a request
+``M2NoOverflow``,            The M2 queue is never pushed when full without a
+``M2NoUnderflow``            pop, and never popped when empty
+``M2ValidPacked``            The queue's valid bits are filled from the head
+``M2HeadStable``             A waiting head does not change
 ``SkidNoOverwrite``,         The skid register is never overwritten and holds
 ``SkidStable``               while OP is stuck
 ``OpndIsMac``,               Every accepted group is a defined fixed-point
@@ -190,6 +223,12 @@ Phase                Contents
 Set up               VMACS at VL 64 in both formats, so every entry is known
 Full rate            16 instructions of 8 groups with no stalls. The test fails
                      if ``opnd_ready_o`` ever drops
+Horizon hold         Three instructions of 8 groups at full rate, in both
+                     formats, for holds of one to four cycles. A load ahead of
+                     the middle instruction (a VMAC with WB) holds the horizon
+                     for that many cycles from its first group's horizon check.
+                     The test fails if ``opnd_ready_o`` drops or if that
+                     group's write request is not delayed by exactly the hold
 Readout              VRDACC at every SHIFT from 0 to 63, every rounding mode and
                      both saturation choices, from the instruction and the mode
 Accumulator vectors  64 instructions at VL 8 on all eight vectors
@@ -215,7 +254,9 @@ operand, lane mask, skid register, flag mask, done and busy) and run against
 this test. 22 were caught, the horizon fault by the ``WrReqAllowed`` assertion
 and the others by the testbench. The one that passed moves the VSHL shift
 inside the widening cast, which is equivalent because a cast sizes its operand
-before the shift.
+before the shift. The horizon hold phase fails on a single M2 register and on a
+queue of four entries, and removing the full check from the push trips
+``M2NoOverflow``.
 
 Limitations
 -----------
@@ -224,6 +265,8 @@ Limitations
   while traps are not built. Only the ``AccWriteAllowed`` assertion covers it.
 - The ALU and the readout are built once for Q31 and twice for Q15 halves
   rather than shared, which costs area.
+- The M2 queue adds four entries of 125 bits to each lane, about 4,000 flops
+  in all.
 - AC (entry select and 80-bit add) and RS (80-bit shifter, increment and
   saturation) are the longest paths. A rough single-lane synthesis at the
   slow corner, without buffering, put them about 2 ns over the 15.6 ns period,

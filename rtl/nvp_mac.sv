@@ -1,112 +1,123 @@
 // Fixed-point unit: Q31 and Q15-pair multiply-accumulate, add, shift, compare and logic
 //
 // Each accepted group moves through five register stages (OP, M1, M2, AC, RS)
-// that advance independently, so a bubble closes up behind a stall. A group
-// waits in front of the AC stage until the horizon lets it write, and the RS
-// stage holds its register write until the grant. Since the accumulator is
-// read, updated and written in the AC stage, back-to-back groups see each
-// other's results without forwarding. A skid register in front of OP lets
-// opnd_ready_o come straight from a flop.
+// that advance independently, so a bubble closes up behind a stall. M2 is a
+// short queue whose head waits until the horizon lets it write, while the
+// groups behind it keep coming, and RS holds its register write until the
+// grant. Since the accumulator is read, updated and written in the AC stage,
+// back-to-back groups see each other's results without forwarding.
 `include "nvp_assert.svh"
 
 module nvp_mac
   import nvp_pkg::*;
 #(
-  parameter int unsigned Lanes = NVP_LANES
+    parameter int unsigned Lanes = NVP_LANES
 ) (
-  input  logic clk_i,
-  /* verilator lint_off SYNCASYNCNET */
-  // The assertions sample rst_ni in their disable clause, which Verilator
-  // counts as a synchronous use beside the asynchronous reset.
-  input  logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertions sample rst_ni in their disable clause, which Verilator
+    // counts as a synchronous use beside the asynchronous reset.
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // operands
-  input  logic                       opnd_valid_i,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the fields that fixed-point instructions use are read from the group.
-  input  nvp_group_t                 opnd_grp_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [2:0][Lanes-1:0][31:0] opnd_data_i,
-  input  logic [31:0]                opnd_elem_i,
-  output logic                       opnd_ready_o,
+    // operands
+    input  logic                               opnd_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the fields that fixed-point instructions use are read from the group.
+    input  nvp_group_t                         opnd_grp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [ 2:0][Lanes-1:0][31:0] opnd_data_i,
+    input  logic       [31:0]                  opnd_elem_i,
+    output logic                               opnd_ready_o,
 
-  // register file write
-  output nvp_wrreq_t              wrreq_o,
-  output logic [Lanes-1:0][31:0]  wr_data_o,
-  input  logic                    wr_gnt_i,
+    // register file write
+    output nvp_wrreq_t                   wrreq_o,
+    output logic       [Lanes-1:0][31:0] wr_data_o,
+    input  logic                         wr_gnt_i,
 
-  input  nvp_horizon_t horizon_i,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Traps are not built in this release, so nothing is ever squashed here.
-  input  logic         squash_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output nvp_done_t    done_o,
-  output logic         sat_set_o,
-  output logic         busy_o
+    input  nvp_horizon_t horizon_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Traps are not built in this release, so nothing is ever squashed here.
+    input  logic         squash_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output nvp_done_t    done_o,
+    output logic         sat_set_o,
+    output logic         busy_o
 );
 
   typedef struct packed {
-    nvp_tag_t                tag;
-    logic [NVP_GROUP_W-1:0]  group;
-    logic                    last;
-    logic [Lanes-1:0]        mask;
-    nvp_mac_e                func;
-    logic                    q15;
-    nvp_rnd_e                rnd;
-    logic                    sat;
-    logic [5:0]              shift;
+    nvp_tag_t                 tag;
+    logic [NVP_GROUP_W-1:0]   group;
+    logic                     last;
+    logic [Lanes-1:0]         mask;
+    nvp_mac_e                 func;
+    logic                     q15;
+    nvp_rnd_e                 rnd;
+    logic                     sat;
+    logic [5:0]               shift;
     logic [NVP_ACC_IDX_W-1:0] entry;
-    logic                    multiply;
-    logic                    acc_write;
-    logic                    readout;
-    logic                    reg_write;
-    logic [NVP_VREG_W-1:0]   vd;
+    logic                     multiply;
+    logic                     acc_write;
+    logic                     readout;
+    logic                     reg_write;
+    logic [NVP_VREG_W-1:0]    vd;
   } ctl_t;
+
+  // Five entries in M2 let a horizon hold of up to four cycles pass at full
+  // rate without dropping opnd_ready_o.
+  localparam int unsigned M2Depth = 5;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The uop carries fields of every unit, and only the fixed-point ones are used.
-  nvp_uop_t uop;
+  nvp_uop_t                      uop;
   /* verilator lint_on UNUSEDSIGNAL */
-  ctl_t     decoded;
-  logic     accumulate;
+  ctl_t                          decoded;
+  logic                          accumulate;
 
-  logic [31:0]            elem_q;
-  logic [31:0]            elem_value;
-  logic [Lanes-1:0][31:0] b_operand;
+  logic      [       31:0]       elem_q;
+  logic      [       31:0]       elem_value;
+  logic      [  Lanes-1:0][31:0] b_operand;
 
   // stage state
-  logic skid_valid_q;
-  ctl_t skid_q;
-  logic op_valid_q;
-  logic m1_valid_q;
-  logic m2_valid_q;
-  logic ac_valid_q;
-  logic rs_valid_q;
-  ctl_t op_q;
-  ctl_t m1_q;
-  ctl_t m2_q;
-  ctl_t ac_q;
+  logic                          skid_valid_q;
+  ctl_t                          skid_q;
+  logic                          op_valid_q;
+  logic                          m1_valid_q;
+  logic      [M2Depth-1:0]       m2_valid_q;
+  logic                          ac_valid_q;
+  logic                          rs_valid_q;
+  ctl_t                          op_q;
+  ctl_t                          m1_q;
+  ctl_t                          m2_q         [M2Depth];
+  ctl_t                          m2_head;
+  ctl_t                          ac_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The RS stage reads only the write and done fields of its control word.
-  ctl_t rs_q;
+  ctl_t                          rs_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // stage enables
-  logic accept;
-  logic skid_load;
-  logic op_free;
-  logic op_load;
-  logic m1_load;
-  logic m2_load;
-  logic ac_load;
-  logic rs_load;
-  logic rs_leave;
-  logic may_write;
+  logic                          accept;
+  logic                          skid_load;
+  logic                          op_free;
+  logic                          op_load;
+  logic                          m1_load;
+  logic                          m2_push;
+  logic                          m2_pop;
+  logic      [M2Depth-1:0]       m2_tail;
+  logic      [M2Depth-1:0]       m2_from_next;
+  logic      [M2Depth-1:0]       m2_load;
+  logic      [M2Depth-1:0]       m2_shifted;
+  logic      [M2Depth-1:0]       m2_valid_d;
+  ctl_t                          m2_in        [M2Depth];
+  logic                          ac_load;
+  logic                          rs_load;
+  logic                          rs_leave;
+  logic                          may_write;
 
-  logic [Lanes-1:0] saturated;
-  logic             sat_set_q;
-  nvp_done_t        done_q;
+  logic      [  Lanes-1:0]       saturated;
+  logic                          sat_set_q;
+  nvp_done_t                     done_q;
 
   if (Lanes > NVP_LANES) begin : g_bad_lanes
     $error("nvp_mac: Lanes is larger than the group mask");
@@ -160,12 +171,14 @@ module nvp_mac
   // A stage loads when the one after it is empty or moving on. The chain
   // starts at wr_gnt_i and horizon_i, so it ends at the skid register and
   // never reaches opnd_ready_o, which the register file uses for its grants.
-  assign may_write = nvp_may_write(horizon_i, m2_q.tag, m2_q.group);
+  assign m2_head = m2_q[0];
+  assign may_write = nvp_may_write(horizon_i, m2_head.tag, m2_head.group);
   assign rs_leave = rs_valid_q && (!rs_q.reg_write || wr_gnt_i);
   assign rs_load = ac_valid_q && (!rs_valid_q || rs_leave);
-  assign ac_load = m2_valid_q && may_write && (!ac_valid_q || rs_load);
-  assign m2_load = m1_valid_q && (!m2_valid_q || ac_load);
-  assign m1_load = op_valid_q && (!m1_valid_q || m2_load);
+  assign ac_load = m2_valid_q[0] && may_write && (!ac_valid_q || rs_load);
+  assign m2_pop = ac_load;
+  assign m2_push = m1_valid_q && (!m2_valid_q[M2Depth-1] || m2_pop);
+  assign m1_load = op_valid_q && (!m1_valid_q || m2_push);
   assign op_free = !op_valid_q || m1_load;
 
   // skid register
@@ -194,19 +207,17 @@ module nvp_mac
     if (!rst_ni) begin
       op_valid_q <= 1'b0;
       m1_valid_q <= 1'b0;
-      m2_valid_q <= 1'b0;
+      m2_valid_q <= '0;
       ac_valid_q <= 1'b0;
       rs_valid_q <= 1'b0;
     end else begin
       if (op_load || m1_load) begin
         op_valid_q <= op_load;
       end
-      if (m1_load || m2_load) begin
+      if (m1_load || m2_push) begin
         m1_valid_q <= m1_load;
       end
-      if (m2_load || ac_load) begin
-        m2_valid_q <= m2_load;
-      end
+      m2_valid_q <= m2_valid_d;
       if (ac_load || rs_load) begin
         ac_valid_q <= ac_load;
       end
@@ -221,7 +232,9 @@ module nvp_mac
     if (!rst_ni) begin
       op_q <= '0;
       m1_q <= '0;
-      m2_q <= '0;
+      for (int unsigned slot = 0; slot < M2Depth; slot++) begin
+        m2_q[slot] <= '0;
+      end
       ac_q <= '0;
       rs_q <= '0;
     end else begin
@@ -231,11 +244,13 @@ module nvp_mac
       if (m1_load) begin
         m1_q <= op_q;
       end
-      if (m2_load) begin
-        m2_q <= m1_q;
+      for (int unsigned slot = 0; slot < M2Depth; slot++) begin
+        if (m2_load[slot]) begin
+          m2_q[slot] <= m2_in[slot];
+        end
       end
       if (ac_load) begin
-        ac_q <= m2_q;
+        ac_q <= m2_head;
       end
       if (rs_load) begin
         rs_q <= ac_q;
@@ -243,36 +258,54 @@ module nvp_mac
     end
   end
 
+  // M2 queue
+  // Entries fill from the head. Each entry takes the next entry's group while
+  // that one is valid and the group from M1 otherwise, which keeps horizon_i
+  // off the data selects and on the load enables only.
+  assign m2_tail = ~m2_valid_q & {m2_valid_q[M2Depth-2:0], 1'b1};
+  assign m2_from_next = m2_valid_q >> 1;
+  assign m2_load = (m2_valid_q & {M2Depth{m2_pop}}) | (m2_tail & {M2Depth{m2_push}});
+  assign m2_shifted = m2_pop ? m2_from_next : m2_valid_q;
+  assign m2_valid_d = m2_push ? {m2_shifted[M2Depth-2:0], 1'b1} : m2_shifted;
+
+  for (genvar slot = 0; slot < M2Depth - 1; slot++) begin : g_m2_in
+    assign m2_in[slot] = m2_from_next[slot] ? m2_q[slot+1] : m1_q;
+  end
+  assign m2_in[M2Depth-1] = m1_q;
+
   // lanes
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    nvp_mac_lane u_lane (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .skid_load_i   (skid_load),
-      .skid_take_i   (skid_valid_q),
-      .op_load_i     (op_load),
-      .a_i           (opnd_data_i[0][lane]),
-      .b_i           (b_operand[lane]),
-      .c_i           (opnd_data_i[2][lane]),
-      .m1_load_i     (m1_load),
-      .m1_func_i     (op_q.func),
-      .m1_q15_i      (op_q.q15),
-      .m2_load_i     (m2_load),
-      .m2_multiply_i (m1_q.multiply),
-      .m2_q15_i      (m1_q.q15),
-      .ac_load_i     (ac_load),
-      .ac_write_i    (ac_load && m2_q.acc_write && m2_q.mask[lane]),
-      .ac_entry_i    (m2_q.entry),
-      .ac_func_i     (m2_q.func),
-      .ac_q15_i      (m2_q.q15),
-      .ac_readout_i  (m2_q.readout),
-      .ac_shift_i    (m2_q.shift),
-      .rs_load_i     (rs_load),
-      .rs_q15_i      (ac_q.q15),
-      .rs_rnd_i      (ac_q.rnd),
-      .rs_sat_i      (ac_q.sat),
-      .result_o      (wr_data_o[lane]),
-      .saturated_o   (saturated[lane])
+    nvp_mac_lane #(
+        .M2Depth(M2Depth)
+    ) u_lane (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .skid_load_i   (skid_load),
+        .skid_take_i   (skid_valid_q),
+        .op_load_i     (op_load),
+        .a_i           (opnd_data_i[0][lane]),
+        .b_i           (b_operand[lane]),
+        .c_i           (opnd_data_i[2][lane]),
+        .m1_load_i     (m1_load),
+        .m1_func_i     (op_q.func),
+        .m1_q15_i      (op_q.q15),
+        .m2_load_i     (m2_load),
+        .m2_from_next_i(m2_from_next[M2Depth-2:0]),
+        .m2_multiply_i (m1_q.multiply),
+        .m2_q15_i      (m1_q.q15),
+        .ac_load_i     (ac_load),
+        .ac_write_i    (ac_load && m2_head.acc_write && m2_head.mask[lane]),
+        .ac_entry_i    (m2_head.entry),
+        .ac_func_i     (m2_head.func),
+        .ac_q15_i      (m2_head.q15),
+        .ac_readout_i  (m2_head.readout),
+        .ac_shift_i    (m2_head.shift),
+        .rs_load_i     (rs_load),
+        .rs_q15_i      (ac_q.q15),
+        .rs_rnd_i      (ac_q.rnd),
+        .rs_sat_i      (ac_q.sat),
+        .result_o      (wr_data_o[lane]),
+        .saturated_o   (saturated[lane])
     );
   end
 
@@ -300,39 +333,44 @@ module nvp_mac
 
   assign done_o = done_q;
   assign sat_set_o = sat_set_q;
-  assign busy_o = skid_valid_q || op_valid_q || m1_valid_q || m2_valid_q || ac_valid_q || rs_valid_q ||
-                  done_q.valid || sat_set_q;
+  assign busy_o = skid_valid_q || op_valid_q || m1_valid_q || (|m2_valid_q) || ac_valid_q ||
+                  rs_valid_q || done_q.valid || sat_set_q;
 
   // handshakes
   `NVP_ASSERT_KNOWN(OpndValidKnown, opnd_valid_i)
   `NVP_ASSERT_KNOWN(WrGntKnown, wr_gnt_i)
   `NVP_ASSERT(OpndIsMac, !opnd_valid_i || (uop.unit == NVP_UNIT_MAC))
-  `NVP_ASSERT(OpndFuncKnown, !opnd_valid_i ||
-              (uop.func inside {NVP_MAC_VMUL, NVP_MAC_VMAC, NVP_MAC_VMSU, NVP_MAC_VMACS,
-                                NVP_MAC_VMACR, NVP_MAC_VMSUR, NVP_MAC_VRDACC, NVP_MAC_VADD,
-                                NVP_MAC_VSUB, NVP_MAC_VSHL, NVP_MAC_VSHR, NVP_MAC_VSEQ,
-                                NVP_MAC_VSLT, NVP_MAC_VSLE, NVP_MAC_VMIN, NVP_MAC_VMAX,
-                                NVP_MAC_VABS, NVP_MAC_VAND, NVP_MAC_VOR, NVP_MAC_VXOR}))
+  `NVP_ASSERT(
+      OpndFuncKnown,
+      !opnd_valid_i || (uop.func inside {NVP_MAC_VMUL, NVP_MAC_VMAC, NVP_MAC_VMSU, NVP_MAC_VMACS, NVP_MAC_VMACR, NVP_MAC_VMSUR, NVP_MAC_VRDACC, NVP_MAC_VADD, NVP_MAC_VSUB, NVP_MAC_VSHL, NVP_MAC_VSHR, NVP_MAC_VSEQ, NVP_MAC_VSLT, NVP_MAC_VSLE, NVP_MAC_VMIN, NVP_MAC_VMAX, NVP_MAC_VABS, NVP_MAC_VAND, NVP_MAC_VOR, NVP_MAC_VXOR}))
   `NVP_ASSERT(OpndSrcDefined, !opnd_valid_i || (uop.src != 2'd3))
   `NVP_ASSERT(OpndWriteMatchesDecode, !opnd_valid_i || (uop.wr_vd == decoded.reg_write))
-  `NVP_ASSERT(WrReqStable, (wrreq_o.valid && !wr_gnt_i) |=>
-              (wrreq_o.valid && $stable(wrreq_o) && $stable(wr_data_o)))
-  `NVP_ASSERT(WrReqAllowed, !wrreq_o.valid ||
-              nvp_may_write(horizon_i, wrreq_o.tag, wrreq_o.group))
-  `NVP_ASSERT(AccWriteAllowed, !(ac_load && m2_q.acc_write) || may_write)
+  `NVP_ASSERT(WrReqStable, (wrreq_o.valid && !wr_gnt_i) |=> (wrreq_o.valid && $stable(wrreq_o)
+                           && $stable(wr_data_o)))
+  `NVP_ASSERT(WrReqAllowed, !wrreq_o.valid || nvp_may_write(horizon_i, wrreq_o.tag, wrreq_o.group))
+  `NVP_ASSERT(AccWriteAllowed, !(ac_load && m2_head.acc_write) || may_write)
   `NVP_ASSERT(GntOnlyOnRequest, !wr_gnt_i || wrreq_o.valid)
   `NVP_ASSERT(SkidNoOverwrite, !(skid_load && skid_valid_q))
   `NVP_ASSERT(SkidStable, (skid_valid_q && !op_free) |=> (skid_valid_q && $stable(skid_q)))
+
+  // M2 queue
+  `NVP_ASSERT(M2NoOverflow, !(m2_push && m2_valid_q[M2Depth-1] && !m2_pop))
+  `NVP_ASSERT(M2NoUnderflow, !m2_pop || m2_valid_q[0])
+  `NVP_ASSERT(M2ValidPacked, (m2_valid_q & (m2_valid_q + M2Depth'(1))) == '0)
+  `NVP_ASSERT(M2HeadStable, (m2_valid_q[0] && !m2_pop) |=> (m2_valid_q[0] && $stable(m2_head)))
 
   // pipeline invariants
   `NVP_ASSERT(DoneAfterLeave, !done_q.valid || $past(rs_leave))
   `NVP_ASSERT(BusyWhileValid, !(op_valid_q || rs_valid_q) || busy_o)
 
-  `NVP_COVER(HorizonStall, m2_valid_q && !may_write)
+  `NVP_COVER(HorizonStall, m2_valid_q[0] && !may_write)
+  `NVP_COVER(HorizonWaitAccepting, m2_valid_q[0] && !may_write && accept)
+  `NVP_COVER(M2QueueFull, &m2_valid_q)
   `NVP_COVER(GrantStall, wrreq_o.valid && !wr_gnt_i)
   `NVP_COVER(SkidUsed, skid_load)
-  `NVP_COVER(BackToBackEntry, ac_load && m2_q.acc_write && ac_valid_q && ac_q.acc_write &&
-             (ac_q.entry == m2_q.entry))
+  `NVP_COVER(
+      BackToBackEntry,
+      ac_load && m2_head.acc_write && ac_valid_q && ac_q.acc_write && (ac_q.entry == m2_head.entry))
   `NVP_COVER(Q15Saturation, rs_leave && rs_q.q15 && |(saturated & rs_q.mask))
 
 endmodule

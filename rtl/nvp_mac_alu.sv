@@ -4,31 +4,31 @@
 module nvp_mac_alu
   import nvp_pkg::*;
 #(
-  parameter int unsigned Width = 32,
-  parameter int unsigned ValueW = 80,
-  localparam int unsigned AmountW = $clog2(Width)
+    parameter  int unsigned Width   = 32,
+    parameter  int unsigned ValueW  = 80,
+    localparam int unsigned AmountW = $clog2(Width)
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  nvp_mac_e           func_i,
-  input  logic [Width-1:0]   a_i,
-  input  logic [Width-1:0]   b_i,
-  output logic [ValueW-1:0]  value_o,
-  output logic [AmountW-1:0] amount_o
+    input  nvp_mac_e               func_i,
+    input  logic     [  Width-1:0] a_i,
+    input  logic     [  Width-1:0] b_i,
+    output logic     [ ValueW-1:0] value_o,
+    output logic     [AmountW-1:0] amount_o
 );
 
-  logic signed [Width-1:0]   a;
-  logic signed [Width-1:0]   b;
-  logic signed [Width:0]     sum;
-  logic signed [Width:0]     difference;
-  logic signed [Width:0]     magnitude;
+  logic signed [  Width-1:0] a;
+  logic signed [  Width-1:0] b;
+  logic signed [    Width:0] sum;
+  logic signed [    Width:0] difference;
+  logic signed [    Width:0] magnitude;
   logic signed [2*Width-1:0] shifted_left;
   logic                      equal;
   logic                      less;
-  logic signed [Width-1:0]   minimum;
-  logic signed [Width-1:0]   maximum;
-  logic signed [ValueW-1:0]  value;
+  logic signed [  Width-1:0] minimum;
+  logic signed [  Width-1:0] maximum;
+  logic signed [ ValueW-1:0] value;
 
   assign a = $signed(a_i);
   assign b = $signed(b_i);
@@ -69,9 +69,9 @@ module nvp_mac_alu
 
   assign value_o = value;
 
-  `NVP_ASSERT(CompareIsMask,
-              !(func_i inside {NVP_MAC_VSEQ, NVP_MAC_VSLT, NVP_MAC_VSLE}) ||
-              (value_o == '0) || (value_o == '1))
+  `NVP_ASSERT(
+      CompareIsMask,
+      !(func_i inside {NVP_MAC_VSEQ, NVP_MAC_VSLT, NVP_MAC_VSLE}) || (value_o == '0) || (value_o == '1))
   `NVP_ASSERT(MinimumNotAbove, (minimum <= a) && (minimum <= b))
 
 endmodule

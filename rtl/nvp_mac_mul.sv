@@ -10,33 +10,33 @@
 module nvp_mac_mul
   import nvp_pkg::*;
 (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic        enable_i,
-  input  logic        q15_i,
-  input  logic [31:0] a_i,
-  input  logic [31:0] b_i,
+    input logic        enable_i,
+    input logic        q15_i,
+    input logic [31:0] a_i,
+    input logic [31:0] b_i,
 
-  input  logic                 q15_product_i,
-  output logic [NVP_ACC_W-1:0] product_o
+    input  logic                 q15_product_i,
+    output logic [NVP_ACC_W-1:0] product_o
 );
 
   localparam int unsigned HalfW = NVP_ACC_W / 2;
   localparam int unsigned PartW = 34;
 
-  logic signed [16:0] a_low;
-  logic signed [16:0] a_high;
-  logic signed [16:0] b_low;
-  logic signed [16:0] b_high;
-  logic               low_signed;
+  logic signed [     16:0] a_low;
+  logic signed [     16:0] a_high;
+  logic signed [     16:0] b_low;
+  logic signed [     16:0] b_high;
+  logic                    low_signed;
 
   logic signed [PartW-1:0] high_high_q;
   logic signed [PartW-1:0] high_low_q;
   logic signed [PartW-1:0] low_high_q;
   logic signed [PartW-1:0] low_low_q;
 
-  logic signed [63:0] q31_product;
+  logic signed [     63:0] q31_product;
 
   // operand halves
   assign low_signed = q15_i;
@@ -49,9 +49,9 @@ module nvp_mac_mul
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
       high_high_q <= a_high * b_high;
-      high_low_q <= a_high * b_low;
-      low_high_q <= a_low * b_high;
-      low_low_q <= a_low * b_low;
+      high_low_q  <= a_high * b_low;
+      low_high_q  <= a_low * b_high;
+      low_low_q   <= a_low * b_low;
     end
   end
 

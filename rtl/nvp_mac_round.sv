@@ -4,36 +4,36 @@
 module nvp_mac_round
   import nvp_pkg::*;
 #(
-  parameter int unsigned Width = 80,
-  parameter int unsigned OutWidth = 32,
-  parameter int unsigned ShiftW = 7
+    parameter int unsigned Width = 80,
+    parameter int unsigned OutWidth = 32,
+    parameter int unsigned ShiftW = 7
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic [Width-1:0]    value_i,
-  input  logic [ShiftW-1:0]   shift_i,
-  input  nvp_rnd_e            rnd_i,
-  input  logic                sat_i,
-  output logic [OutWidth-1:0] result_o,
-  output logic                saturated_o
+    input  logic     [   Width-1:0] value_i,
+    input  logic     [  ShiftW-1:0] shift_i,
+    input  nvp_rnd_e                rnd_i,
+    input  logic                    sat_i,
+    output logic     [OutWidth-1:0] result_o,
+    output logic                    saturated_o
 );
 
   localparam logic [OutWidth-1:0] MaxValue = {1'b0, {(OutWidth - 1) {1'b1}}};
   localparam logic [OutWidth-1:0] MinValue = {1'b1, {(OutWidth - 1) {1'b0}}};
 
-  logic [Width:0]        extended;
-  logic [Width:0]        shifted;
-  logic [Width-1:0]      quotient;
-  logic                  half;
-  logic [Width-1:0]      below_half_mask;
-  logic                  sticky;
-  logic                  negative;
-  logic                  increment;
-  logic [OutWidth-1:0]   quotient_low;
-  logic [OutWidth-1:0]   rounded_low;
+  logic [         Width:0] extended;
+  logic [         Width:0] shifted;
+  logic [       Width-1:0] quotient;
+  logic                    half;
+  logic [       Width-1:0] below_half_mask;
+  logic                    sticky;
+  logic                    negative;
+  logic                    increment;
+  logic [    OutWidth-1:0] quotient_low;
+  logic [    OutWidth-1:0] rounded_low;
   logic [Width-OutWidth:0] upper_bits;
-  logic                  fits;
+  logic                    fits;
 
   // shift with one guard bit
   // A zero guard bit below the value makes the half bit come out of the same

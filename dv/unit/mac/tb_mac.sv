@@ -7,6 +7,9 @@ module tb_mac;
   localparam int unsigned RandomInstrs = 4000;
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned SatLatency = 2;
+  localparam int unsigned HoldLimit = 4;
+  localparam int unsigned HorizonCheck = 3;
+  localparam int unsigned WriteLatency = 5;
 
   typedef logic signed [127:0] wide_t;
 
@@ -339,6 +342,7 @@ module tb_mac;
   int unsigned hit_vl8_acc[NVP_ACCS];
   int unsigned hit_masked;
   int unsigned unknown_lanes;
+  int unsigned hit_full_rate_hold;
 
   int unsigned cycle;
   int unsigned errors;
@@ -532,6 +536,22 @@ module tb_mac;
     end
     schedule.push_back(make_drain());
 
+    // full rate with a horizon hold on the middle instruction
+    for (int unsigned hold = 1; hold <= HoldLimit; hold++) begin
+      for (int unsigned q15 = 0; q15 < 2; q15++) begin
+        for (int unsigned i = 0; i < 3; i++) begin
+          disp = make_instr(i == 1 ? NVP_MAC_VMAC : random_func(), q15[0], 64);
+          disp.uop.wb = is_accumulate(nvp_mac_e'(disp.uop.func));
+          disp.uop.wr_vd = 1'b1;
+          item = make_item(disp, 100, 100, 0);
+          item.full_rate = 1'b1;
+          if (i == 1) item.hold = hold;
+          schedule.push_back(item);
+        end
+        schedule.push_back(make_drain());
+      end
+    end
+
     // readout shifts, rounding modes and saturation choices
     for (int unsigned shift = 0; shift < 64; shift++) begin
       for (int unsigned mode = 0; mode < 8; mode++) begin
@@ -592,6 +612,9 @@ module tb_mac;
   bit          offering;
   int unsigned group_index;
   int unsigned current_seq;
+  bit          hold_watch;
+  int unsigned hold_seq;
+  int unsigned hold_write_due;
   logic [31:0] current_elem;
   int unsigned next_seq;
   int unsigned oldest_seq;
@@ -689,7 +712,8 @@ module tb_mac;
     end
 
     // next instruction, or a load that becomes the horizon
-    if (!sending && schedule.size() != 0 && (next_seq - oldest_seq) < NVP_WINDOW - 1) begin
+    if (!sending && schedule.size() != 0 &&
+        (next_seq - oldest_seq) + (schedule[0].hold != 0) < NVP_WINDOW - 1) begin
       if (schedule[0].drain) begin
         if (idle_model() && !busy) void'(schedule.pop_front());
       end else if (chance(load_pct) && loads.size() < 3) begin
@@ -700,6 +724,15 @@ module tb_mac;
         next_seq++;
       end else begin
         current = schedule.pop_front();
+        // A load just ahead of a held instruction becomes the horizon and
+        // stays so until the hold is timed at the first group's acceptance.
+        if (current.hold != 0) begin
+          load_t load;
+          load.seq = next_seq;
+          load.hold = Watchdog;
+          loads.push_back(load);
+          next_seq++;
+        end
         offer_pct = current.offer_pct;
         gnt_pct = current.gnt_pct;
         load_pct = current.load_pct;
@@ -742,6 +775,17 @@ module tb_mac;
 
     if (full_rate && offering && !opnd_ready) fail("operand stall at full rate");
     if (wrreq.valid && !wr_gnt) hit_gnt_wait++;
+
+    // The held group reaches the horizon check three cycles after it is
+    // accepted, so its write request is due after the usual latency plus the
+    // hold.
+    if (hold_watch && wrreq.valid && wrreq.tag == nvp_tag_t'(hold_seq)) begin
+      if (cycle != hold_write_due) begin
+        fail($sformatf("held write in cycle %0d, expected %0d", cycle, hold_write_due));
+      end
+      hold_watch = 1'b0;
+      hit_full_rate_hold++;
+    end
     if (sending && horizon.valid && nvp_older(horizon.tag, nvp_tag_t'(current_seq))) begin
       hit_horizon_wait++;
     end
@@ -774,6 +818,16 @@ module tb_mac;
 
     if (fire_opnd) begin
       model_group(opnd_grp, opnd_data, opnd_elem, current_seq);
+      if (current.hold != 0 && group_index == 0) begin
+        if (loads.size() != 1 || loads[0].seq != current_seq - 1) begin
+          fail("held instruction without its load");
+        end else begin
+          loads[0].hold = HorizonCheck - 1 + current.hold;
+          hold_write_due = cycle + WriteLatency + current.hold;
+          hold_seq = current_seq;
+          hold_watch = 1'b1;
+        end
+      end
       offering = 1'b0;
       group_index++;
       if (group_index == int'(current.disp.groups)) sending = 1'b0;
@@ -802,6 +856,10 @@ module tb_mac;
     load_pct = 0;
     full_rate = 1'b0;
     held_valid = 1'b0;
+    hold_watch = 1'b0;
+    hold_write_due = 0;
+    hold_seq = 0;
+    hit_full_rate_hold = 0;
     cycle = 0;
     errors = 0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
@@ -846,6 +904,10 @@ module tb_mac;
     for (int unsigned i = 0; i < 64; i++) if (hit_shift[i] == 0) fail("readout shift missed");
     for (int unsigned i = 0; i < NVP_ACCS; i++) begin
       if (hit_vl8_acc[i] == 0) fail("accumulator vector at VL 8 missed");
+    end
+    if (hit_full_rate_hold != 2 * HoldLimit) begin
+      fail($sformatf("%0d of %0d horizon holds at full rate seen", hit_full_rate_hold,
+                     2 * HoldLimit));
     end
     if (hit_sat_pulse < 50) fail("too few saturated writes");
     if (hit_horizon_wait < 100) fail("horizon never held the unit");
