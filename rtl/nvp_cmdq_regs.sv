@@ -9,58 +9,58 @@
 module nvp_cmdq_regs
   import nvp_pkg::*;
 (
-  input  logic clk_i,
-  // The assertions' disable iff reads rst_ni, which Verilator counts as a
-  // synchronous use of an asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-  input  logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    // The assertions' disable iff reads rst_ni, which Verilator counts as a
+    // synchronous use of an asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // APB
-  input  logic                      psel_i,
-  input  logic                      penable_i,
-  input  logic                      pwrite_i,
-  input  logic [NVP_APB_ADDR_W-1:0] paddr_i,
-  input  logic [31:0]               pwdata_i,
-  input  logic [3:0]                pstrb_i,
-  output logic [31:0]               prdata_o,
-  output logic                      pready_o,
-  output logic                      pslverr_o,
+    // APB
+    input  logic                      psel_i,
+    input  logic                      penable_i,
+    input  logic                      pwrite_i,
+    input  logic [NVP_APB_ADDR_W-1:0] paddr_i,
+    input  logic [              31:0] pwdata_i,
+    input  logic [               3:0] pstrb_i,
+    output logic [              31:0] prdata_o,
+    output logic                      pready_o,
+    output logic                      pslverr_o,
 
-  output logic irq_o,
+    output logic irq_o,
 
-  // decode and queue
-  input  logic       queue_empty_i,
-  input  logic [3:0] error_set_i,
+    // decode and queue
+    input logic       queue_empty_i,
+    input logic [3:0] error_set_i,
 
-  // committed state
-  input  nvp_mode_t                             mode_i,
-  output logic                                  mode_wr_valid_o,
-  output nvp_mode_t                             mode_wr_o,
-  input  nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] loop_i,
-  input  logic [NVP_LOOPBUF_W:0]                fill_i,
-  input  logic                                  filling_i,
-  input  nvp_areg_t [NVP_AREGS-1:0]             areg_i,
-  input  logic [4:0]                            flags_set_i,
+    // committed state
+    input  nvp_mode_t                             mode_i,
+    output logic                                  mode_wr_valid_o,
+    output nvp_mode_t                             mode_wr_o,
+    input  nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] loop_i,
+    input  logic            [    NVP_LOOPBUF_W:0] fill_i,
+    input  logic                                  filling_i,
+    input  nvp_areg_t       [      NVP_AREGS-1:0] areg_i,
+    input  logic            [                4:0] flags_set_i,
 
-  // status
-  input  logic        busy_i,
-  input  logic        quiescent_i,
-  input  logic        result_wait_i,
-  input  logic        trapped_i,
-  input  logic        halted_i,
-  input  logic        trap_event_i,
-  input  logic        halt_event_i,
-  input  logic [31:0] trap_cause_i,
-  input  logic [31:0] trap_pos_i,
-  input  logic [31:0] trap_scalar_i,
-  output logic        halt_req_o,
-  output logic        resume_req_o,
-  output logic        abort_req_o,
+    // status
+    input  logic        busy_i,
+    input  logic        quiescent_i,
+    input  logic        result_wait_i,
+    input  logic        trapped_i,
+    input  logic        halted_i,
+    input  logic        trap_event_i,
+    input  logic        halt_event_i,
+    input  logic [31:0] trap_cause_i,
+    input  logic [31:0] trap_pos_i,
+    input  logic [31:0] trap_scalar_i,
+    output logic        halt_req_o,
+    output logic        resume_req_o,
+    output logic        abort_req_o,
 
-  // checker configuration
-  output nvp_prot_t [NVP_PROT_REGIONS-1:0] prot_o,
-  output nvp_watch_t [NVP_WATCHPOINTS-1:0] watch_o
+    // checker configuration
+    output nvp_prot_t  [NVP_PROT_REGIONS-1:0] prot_o,
+    output nvp_watch_t [ NVP_WATCHPOINTS-1:0] watch_o
 );
 
   // FILL is placed after LOOP2, which ends at 0x060. The package offset of
@@ -82,24 +82,24 @@ module nvp_cmdq_regs
   localparam int unsigned ProtIndexW = $clog2(NVP_PROT_REGIONS);
   localparam int unsigned WatchIndexW = $clog2(NVP_WATCHPOINTS);
 
-  logic [3:0] error_q;
-  logic [4:0] flags_q;
-  logic [3:0] irq_en_q;
-  logic [3:0] irq_status_q;
-  logic       idle_q;
-  logic       halt_req_q;
-  logic       resume_req_q;
-  logic       abort_req_q;
-  logic       mode_wr_valid_q;
-  nvp_mode_t  mode_wr_q;
-  nvp_prot_t [NVP_PROT_REGIONS-1:0] prot_q;
-  nvp_watch_t [NVP_WATCHPOINTS-1:0] watch_q;
+  logic       [                 3:0] error_q;
+  logic       [                 4:0] flags_q;
+  logic       [                 3:0] irq_en_q;
+  logic       [                 3:0] irq_status_q;
+  logic                              idle_q;
+  logic                              halt_req_q;
+  logic                              resume_req_q;
+  logic                              abort_req_q;
+  logic                              mode_wr_valid_q;
+  nvp_mode_t                         mode_wr_q;
+  nvp_prot_t  [NVP_PROT_REGIONS-1:0] prot_q;
+  nvp_watch_t [ NVP_WATCHPOINTS-1:0] watch_q;
 
   // Status
-  logic busy;
-  logic idle;
-  logic running;
-  logic quiescent;
+  logic                              busy;
+  logic                              idle;
+  logic                              running;
+  logic                              quiescent;
 
   assign busy = !queue_empty_i || busy_i;
   assign idle = !busy && !halted_i && !trapped_i;
@@ -189,7 +189,7 @@ module nvp_cmdq_regs
 
     if (prot_hit) begin
       unique case (block_word)
-        WordBase: read_data = prot_q[prot_index].base;
+        WordBase:  read_data = prot_q[prot_index].base;
         WordLimit: read_data = prot_q[prot_index].limit;
         default: begin
           read_data[2:0] = {
@@ -201,7 +201,7 @@ module nvp_cmdq_regs
 
     if (watch_hit) begin
       unique case (block_word)
-        WordBase: read_data = watch_q[watch_index].addr;
+        WordBase:  read_data = watch_q[watch_index].addr;
         WordLimit: read_data = watch_q[watch_index].mask;
         default: begin
           read_data[2:0] = {
@@ -242,7 +242,7 @@ module nvp_cmdq_regs
 
   assign error_clear = write_error ? pwdata_i[3:0] : '0;
   assign flags_clear = write_flags ? pwdata_i[4:0] : '0;
-  assign irq_clear = write_irq_status ? pwdata_i[3:0] : '0;
+  assign irq_clear   = write_irq_status ? pwdata_i[3:0] : '0;
 
   always_comb begin
     irq_set = '0;
@@ -290,12 +290,12 @@ module nvp_cmdq_regs
   // Protection regions and watchpoints
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prot_q <= '0;
+      prot_q  <= '0;
       watch_q <= '0;
     end else begin
       if (write_prot) begin
         unique case (block_word)
-          WordBase: prot_q[prot_index].base <= pwdata_i;
+          WordBase:  prot_q[prot_index].base <= pwdata_i;
           WordLimit: prot_q[prot_index].limit <= pwdata_i;
           default: begin
             prot_q[prot_index].enable <= pwdata_i[0];
@@ -306,11 +306,11 @@ module nvp_cmdq_regs
       end
       if (write_watch) begin
         unique case (block_word)
-          WordBase: watch_q[watch_index].addr <= pwdata_i;
+          WordBase:  watch_q[watch_index].addr <= pwdata_i;
           WordLimit: watch_q[watch_index].mask <= pwdata_i;
           default: begin
-            watch_q[watch_index].enable <= pwdata_i[0];
-            watch_q[watch_index].on_load <= pwdata_i[1];
+            watch_q[watch_index].enable   <= pwdata_i[0];
+            watch_q[watch_index].on_load  <= pwdata_i[1];
             watch_q[watch_index].on_store <= pwdata_i[2];
           end
         endcase
