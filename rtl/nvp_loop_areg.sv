@@ -7,30 +7,30 @@
 module nvp_loop_areg
   import nvp_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // instruction in the dispatch stage, already a NOP if it has no effect
-  input logic     dispatch_i,
-  input nvp_uop_t uop_i,
+    // instruction in the dispatch stage, already a NOP if it has no effect
+    input logic     dispatch_i,
+    input nvp_uop_t uop_i,
 
-  // restore and APB mode write
-  input logic                            squash_i,
-  input nvp_areg_t [NVP_AREGS-1:0] restore_areg_i,
-  input nvp_mode_t                       restore_mode_i,
-  input logic                            mode_wr_valid_i,
-  input nvp_mode_t                       mode_wr_i,
+    // restore and APB mode write
+    input logic                      squash_i,
+    input nvp_areg_t [NVP_AREGS-1:0] restore_areg_i,
+    input nvp_mode_t                 restore_mode_i,
+    input logic                      mode_wr_valid_i,
+    input nvp_mode_t                 mode_wr_i,
 
-  // context before the instruction
-  output nvp_mode_t mode_o,
-  output nvp_areg_t areg_o,
+    // context before the instruction
+    output nvp_mode_t mode_o,
+    output nvp_areg_t areg_o,
 
-  // effect of the instruction
-  output logic                  ar_we_o,
-  output nvp_areg_t             ar_value_o,
-  output nvp_mode_t             mode_next_o,
-  output logic                  push_o,
-  output logic           [31:0] push_data_o
+    // effect of the instruction
+    output logic             ar_we_o,
+    output nvp_areg_t        ar_value_o,
+    output nvp_mode_t        mode_next_o,
+    output logic             push_o,
+    output logic      [31:0] push_data_o
 );
 
   // Sign and carry room for the circular compares
@@ -110,7 +110,7 @@ module nvp_loop_areg
   always_comb begin
     ar_value_o = current;
     if (is_setab) begin
-      ar_value_o.base = uop_i.scalar0;
+      ar_value_o.base   = uop_i.scalar0;
       ar_value_o.length = uop_i.scalar1;
     end else begin
       ar_value_o.addr = modified_addr;
