@@ -10,20 +10,20 @@
 module nvp_cmdq_decode
   import nvp_pkg::*;
 (
-  input  logic clk_i,
-  // The assertions' disable iff reads rst_ni, which Verilator counts as a
-  // synchronous use of an asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-  input  logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    // The assertions' disable iff reads rst_ni, which Verilator counts as a
+    // synchronous use of an asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  input  logic        accept_i,
-  input  logic [63:0] instr_i,
-  input  logic [31:0] scalar0_i,
-  input  logic [31:0] scalar1_i,
+    input logic        accept_i,
+    input logic [63:0] instr_i,
+    input logic [31:0] scalar0_i,
+    input logic [31:0] scalar1_i,
 
-  output nvp_uop_t   uop_o,
-  output logic [3:0] error_o
+    output nvp_uop_t uop_o,
+    output logic [3:0] error_o
 );
 
   localparam int unsigned BodyW = NVP_LOOPBUF_W + 1;
@@ -86,7 +86,8 @@ module nvp_cmdq_decode
       NVP_UNIT_CTRL: begin
         unique case (func)
           NVP_CTRL_NOP, NVP_CTRL_SETMODE, NVP_CTRL_SETA, NVP_CTRL_SETAB, NVP_CTRL_SYNC,
-          NVP_CTRL_ADDA: ;
+          NVP_CTRL_ADDA:
+          ;
           NVP_CTRL_LOOP: begin
             is_loop = 1'b1;
             table_error = imm == '0 || imm > 7'(NVP_LOOPBUF_DEPTH);
@@ -104,22 +105,22 @@ module nvp_cmdq_decode
           NVP_MAC_VXOR: begin
             uses_a = 1'b1;
             uses_b = 1'b1;
-            wr_vd = 1'b1;
+            wr_vd  = 1'b1;
           end
           NVP_MAC_VABS: begin
             uses_a = 1'b1;
-            wr_vd = 1'b1;
+            wr_vd  = 1'b1;
           end
           NVP_MAC_VMAC, NVP_MAC_VMSU, NVP_MAC_VMACS: begin
             uses_a = 1'b1;
             uses_b = 1'b1;
-            wr_vd = wb;
+            wr_vd  = wb;
           end
           NVP_MAC_VMACR, NVP_MAC_VMSUR: begin
             uses_a = 1'b1;
             uses_b = 1'b1;
             uses_c = 1'b1;
-            wr_vd = wb;
+            wr_vd  = wb;
           end
           NVP_MAC_VRDACC: wr_vd = 1'b1;
           default: func_known = 1'b0;
@@ -132,17 +133,17 @@ module nvp_cmdq_decode
           NVP_FMA_VFLT, NVP_FMA_VFLE: begin
             uses_a = 1'b1;
             uses_b = 1'b1;
-            wr_vd = 1'b1;
+            wr_vd  = 1'b1;
           end
           NVP_FMA_VFMA, NVP_FMA_VFMS, NVP_FMA_VFNMA: begin
             uses_a = 1'b1;
             uses_b = 1'b1;
             uses_c = 1'b1;
-            wr_vd = 1'b1;
+            wr_vd  = 1'b1;
           end
           NVP_FMA_VFABS, NVP_FMA_VFNEG, NVP_FMA_VFCVTQ, NVP_FMA_VQCVTF: begin
             uses_a = 1'b1;
-            wr_vd = 1'b1;
+            wr_vd  = 1'b1;
           end
           default: func_known = 1'b0;
         endcase
@@ -166,7 +167,7 @@ module nvp_cmdq_decode
           end
           NVP_ROT_VLN, NVP_ROT_VEXP: begin
             uses_a = 1'b1;
-            wr_vd = 1'b1;
+            wr_vd  = 1'b1;
           end
           NVP_ROT_VCROT, NVP_ROT_VCVEC, NVP_ROT_VHROT, NVP_ROT_VHVEC, NVP_ROT_VLROT,
           NVP_ROT_VLVEC: begin
@@ -189,7 +190,7 @@ module nvp_cmdq_decode
           end
           NVP_PERM_VREDSUM, NVP_PERM_VREDMAX, NVP_PERM_VREDMIN, NVP_PERM_VMV, NVP_PERM_VINS: begin
             uses_a = 1'b1;
-            wr_vd = 1'b1;
+            wr_vd  = 1'b1;
           end
           NVP_PERM_VZIP, NVP_PERM_VUNZIP, NVP_PERM_VBFLY: begin
             uses_a = 1'b1;
@@ -300,10 +301,10 @@ module nvp_cmdq_decode
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      remaining_q <= '0;
+      remaining_q  <= '0;
       outer_used_q <= '0;
     end else if (accept_i) begin
-      remaining_q <= remaining_d;
+      remaining_q  <= remaining_d;
       outer_used_q <= outer_used_d;
     end
   end
@@ -356,7 +357,8 @@ module nvp_cmdq_decode
   `NVP_ASSERT(DecodeOneError, $onehot0(error_o))
   `NVP_ASSERT(DecodeLevelsNested, !open_level[1] || open_level[0])
   `NVP_ASSERT(DecodeLevelsNested2, !open_level[2] || open_level[1])
-  `NVP_ASSERT(DecodeInnerWithinOuter, remaining_q[1] <= remaining_q[0] && remaining_q[2] <= remaining_q[1])
+  `NVP_ASSERT(DecodeInnerWithinOuter,
+              remaining_q[1] <= remaining_q[0] && remaining_q[2] <= remaining_q[1])
   `NVP_ASSERT(DecodeOuterIdle, open_level[0] || outer_used_q == '0)
   `NVP_ASSERT(DecodeOuterFits, {1'b0, outer_used_q} + {1'b0, remaining_q[0]} <= {1'b0, MaxBody})
   `NVP_ASSERT_KNOWN(DecodeErrorKnown, accept_i ? error_o : '0)

@@ -8,27 +8,27 @@
 module nvp_cmdq_fifo
   import nvp_pkg::*;
 #(
-  parameter int unsigned Depth = NVP_CMDQ_DEPTH,
-  localparam int unsigned PtrW = $clog2(Depth)
+    parameter  int unsigned Depth = NVP_CMDQ_DEPTH,
+    localparam int unsigned PtrW  = $clog2(Depth)
 ) (
-  input  logic clk_i,
-  // The assertions' disable iff reads rst_ni, which Verilator counts as a
-  // synchronous use of an asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-  input  logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    // The assertions' disable iff reads rst_ni, which Verilator counts as a
+    // synchronous use of an asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  input  logic     push_i,
-  input  nvp_uop_t push_uop_i,
-  output logic     full_o,
-  output logic     empty_o,
+    input  logic     push_i,
+    input  nvp_uop_t push_uop_i,
+    output logic     full_o,
+    output logic     empty_o,
 
-  output logic            fetch_valid_o,
-  output nvp_uop_t        fetch_uop_o,
-  output logic [PtrW-1:0] fetch_slot_o,
-  input  logic            fetch_ready_i,
-  input  logic            release_i,
-  input  logic            squash_i
+    output logic                fetch_valid_o,
+    output nvp_uop_t            fetch_uop_o,
+    output logic     [PtrW-1:0] fetch_slot_o,
+    input  logic                fetch_ready_i,
+    input  logic                release_i,
+    input  logic                squash_i
 );
 
   nvp_uop_t [Depth-1:0] entry_q;
@@ -66,12 +66,12 @@ module nvp_cmdq_fifo
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tail_q <= '0;
-      fetch_q <= '0;
+      tail_q   <= '0;
+      fetch_q  <= '0;
       commit_q <= '0;
     end else begin
       if (push_i) tail_q <= tail_q + 1'b1;
-      fetch_q <= fetch_d;
+      fetch_q  <= fetch_d;
       commit_q <= commit_d;
     end
   end

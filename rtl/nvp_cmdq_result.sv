@@ -8,25 +8,25 @@
 module nvp_cmdq_result
   import nvp_pkg::*;
 #(
-  parameter int unsigned Slots = NVP_RESULT_SLOTS,
-  localparam int unsigned PtrW = $clog2(Slots)
+    parameter  int unsigned Slots = NVP_RESULT_SLOTS,
+    localparam int unsigned PtrW  = $clog2(Slots)
 ) (
-  input  logic clk_i,
-  // The assertions' disable iff reads rst_ni, which Verilator counts as a
-  // synchronous use of an asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-  input  logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    // The assertions' disable iff reads rst_ni, which Verilator counts as a
+    // synchronous use of an asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  output logic        slot_free_o,
-  input  logic        alloc_i,
-  input  logic        push_i,
-  input  logic [31:0] push_data_i,
-  input  logic        squash_i,
+    output logic        slot_free_o,
+    input  logic        alloc_i,
+    input  logic        push_i,
+    input  logic [31:0] push_data_i,
+    input  logic        squash_i,
 
-  output logic        res_valid_o,
-  input  logic        res_ready_i,
-  output logic [31:0] res_data_o
+    output logic        res_valid_o,
+    input  logic        res_ready_i,
+    output logic [31:0] res_data_o
 );
 
   logic [Slots-1:0][31:0] data_q;
@@ -51,8 +51,8 @@ module nvp_cmdq_result
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_q <= '0;
-      push_q <= '0;
-      read_q <= '0;
+      push_q  <= '0;
+      read_q  <= '0;
     end else begin
       if (squash_i) begin
         alloc_q <= push_d;

@@ -8,30 +8,30 @@
 module nvp_issue
   import nvp_pkg::*;
 #(
-  parameter int unsigned Lanes = NVP_LANES,
-  parameter int unsigned Regs = NVP_VREGS,
-  parameter int unsigned Groups = NVP_GROUPS
+    parameter int unsigned Lanes  = NVP_LANES,
+    parameter int unsigned Regs   = NVP_VREGS,
+    parameter int unsigned Groups = NVP_GROUPS
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // dispatch
-  input  logic          disp_valid_i,
-  input  nvp_dispatch_t disp_i,
-  output logic          disp_ready_o,
-  output nvp_dispatched_t dispatched_o,
+    // dispatch
+    input  logic            disp_valid_i,
+    input  nvp_dispatch_t   disp_i,
+    output logic            disp_ready_o,
+    output nvp_dispatched_t dispatched_o,
 
-  // group issue through the register file
-  output nvp_rdreq_t [NVP_FUS-1:0]     rdreq_o,
-  input  logic [NVP_FUS-1:0]           rd_issued_i,
-  input  nvp_wrdone_t [NVP_BANKS-1:0]  wrdone_i,
+    // group issue through the register file
+    output nvp_rdreq_t  [  NVP_FUS-1:0] rdreq_o,
+    input  logic        [  NVP_FUS-1:0] rd_issued_i,
+    input  nvp_wrdone_t [NVP_BANKS-1:0] wrdone_i,
 
-  // completion
-  input  nvp_done_t [NVP_DPORTS-1:0] done_i,
-  input  nvp_commit_t                commit_i,
-  input  logic                       lsu_quiet_i,
-  input  logic                       squash_i,
-  output logic                       busy_o
+    // completion
+    input  nvp_done_t   [NVP_DPORTS-1:0] done_i,
+    input  nvp_commit_t                  commit_i,
+    input  logic                         lsu_quiet_i,
+    input  logic                         squash_i,
+    output logic                         busy_o
 );
 
   localparam int unsigned Slots = NVP_WINDOW;
@@ -149,18 +149,18 @@ module nvp_issue
 
   // Ready bits
   nvp_issue_scoreboard #(
-    .Regs   (Regs),
-    .Groups (Groups),
-    .Clears (Clears)
+      .Regs  (Regs),
+      .Groups(Groups),
+      .Clears(Clears)
   ) u_scoreboard (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .clear_i       (clear_valid),
-    .clear_reg_i   (clear_reg),
-    .clear_group_i (clear_group),
-    .wrdone_i      (wrdone_i),
-    .set_all_i     (squash_i),
-    .ready_o       (ready)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_valid),
+      .clear_reg_i  (clear_reg),
+      .clear_group_i(clear_group),
+      .wrdone_i     (wrdone_i),
+      .set_all_i    (squash_i),
+      .ready_o      (ready)
   );
 
   // Group requests
@@ -183,16 +183,16 @@ module nvp_issue
     nvp_rdreq_t request;
 
     nvp_issue_queue #(
-      .Depth(Slots)
+        .Depth(Slots)
     ) u_queue (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .flush_i (squash_i),
-      .push_i  (disp_fire && disp_has_unit && disp_port == 3'(f)),
-      .slot_i  (disp_slot),
-      .pop_i   (rd_issued_i[f] && issue_last[f]),
-      .valid_o (queue_valid),
-      .slot_o  (slot)
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(squash_i),
+        .push_i (disp_fire && disp_has_unit && disp_port == 3'(f)),
+        .slot_i (disp_slot),
+        .pop_i  (rd_issued_i[f] && issue_last[f]),
+        .valid_o(queue_valid),
+        .slot_o (slot)
     );
 
     assign slot_age = slot - head_q[SlotW-1:0];
@@ -205,14 +205,12 @@ module nvp_issue
     assign first = !started_q[slot];
     assign elem_read = first && elem_en_q[slot];
     assign elem_group = elem_group_q[slot];
-    assign elem_reg = entry.uop.vs2[RegW-1:0] +
-                      reg_t'(entry.addr[NVP_ELEM_W+1:NVP_ELEM_W]);
+    assign elem_reg = entry.uop.vs2[RegW-1:0] + reg_t'(entry.addr[NVP_ELEM_W+1:NVP_ELEM_W]);
     assign dest0 = entry.uop.vd[RegW-1:0];
     assign dest1 = dest0 + 1'b1;
 
     // Rule 1 per group index, rules 2 and 3 through the ready bits
-    assign blocked = |(older & pending[group]) ||
-                     (elem_read && |(older & pending[elem_group]));
+    assign blocked = |(older & pending[group]) || (elem_read && |(older & pending[elem_group]));
     assign sources_ready = (!entry.uop.rd_vs1 || ready[entry.uop.vs1[RegW-1:0]][group]) &&
                            (!entry.uop.rd_vs2 || ready[entry.uop.vs2[RegW-1:0]][group]) &&
                            (!entry.uop.rd_vs3 || ready[entry.uop.vs3[RegW-1:0]][group]) &&
@@ -288,7 +286,7 @@ module nvp_issue
   for (genvar j = 0; j < Slots; j++) begin : g_free
     assign freeable[j] = live[j] && done_d[j] &&
                          (committed[j] || (commit_i.valid && commit_i.tag[SlotW-1:0] == slot_t'(j)));
-    assign freeable_rotated[j] = freeable[slot_t'(j) + head_q[SlotW-1:0]];
+    assign freeable_rotated[j] = freeable[slot_t'(j)+head_q[SlotW-1:0]];
   end
 
   always_comb begin
@@ -303,13 +301,13 @@ module nvp_issue
   // Squash empties the window. Every write has landed by then, so all ready
   // bits are set again with it.
   always_comb begin
-    head_d = head_q + nvp_tag_t'(free_count);
+    head_d   = head_q + nvp_tag_t'(free_count);
     commit_d = commit_q + nvp_tag_t'(commit_i.valid);
-    tail_d = tail_q + nvp_tag_t'(disp_fire);
+    tail_d   = tail_q + nvp_tag_t'(disp_fire);
     if (squash_i) begin
-      head_d = tail_q;
+      head_d   = tail_q;
       commit_d = tail_q;
-      tail_d = tail_q;
+      tail_d   = tail_q;
     end
   end
 

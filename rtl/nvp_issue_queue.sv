@@ -4,17 +4,17 @@
 module nvp_issue_queue
   import nvp_pkg::*;
 #(
-  parameter int unsigned Depth = NVP_WINDOW,
-  localparam int unsigned SlotW = $clog2(Depth)
+    parameter  int unsigned Depth = NVP_WINDOW,
+    localparam int unsigned SlotW = $clog2(Depth)
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             flush_i,
-  input  logic             push_i,
-  input  logic [SlotW-1:0] slot_i,
-  input  logic             pop_i,
-  output logic             valid_o,
-  output logic [SlotW-1:0] slot_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             flush_i,
+    input  logic             push_i,
+    input  logic [SlotW-1:0] slot_i,
+    input  logic             pop_i,
+    output logic             valid_o,
+    output logic [SlotW-1:0] slot_o
 );
 
   logic [Depth-1:0][SlotW-1:0] slots_q;
@@ -29,7 +29,7 @@ module nvp_issue_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slots_q <= '0;
-      read_q <= '0;
+      read_q  <= '0;
       write_q <= '0;
     end else if (flush_i) begin
       read_q <= write_q;

@@ -4,23 +4,23 @@
 module nvp_issue_scoreboard
   import nvp_pkg::*;
 #(
-  parameter int unsigned Regs = NVP_VREGS,
-  parameter int unsigned Groups = NVP_GROUPS,
-  parameter int unsigned Clears = 2 * NVP_FUS,
-  localparam int unsigned RegW = $clog2(Regs),
-  localparam int unsigned GroupW = $clog2(Groups)
+    parameter  int unsigned Regs   = NVP_VREGS,
+    parameter  int unsigned Groups = NVP_GROUPS,
+    parameter  int unsigned Clears = 2 * NVP_FUS,
+    localparam int unsigned RegW   = $clog2(Regs),
+    localparam int unsigned GroupW = $clog2(Groups)
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input logic [Clears-1:0]              clear_i,
-  input logic [Clears-1:0][RegW-1:0]   clear_reg_i,
-  input logic [Clears-1:0][GroupW-1:0] clear_group_i,
+    input logic [Clears-1:0]             clear_i,
+    input logic [Clears-1:0][  RegW-1:0] clear_reg_i,
+    input logic [Clears-1:0][GroupW-1:0] clear_group_i,
 
-  input nvp_wrdone_t [NVP_BANKS-1:0] wrdone_i,
-  input logic                        set_all_i,
+    input nvp_wrdone_t [NVP_BANKS-1:0] wrdone_i,
+    input logic                        set_all_i,
 
-  output logic [Regs-1:0][Groups-1:0] ready_o
+    output logic [Regs-1:0][Groups-1:0] ready_o
 );
 
   logic [Regs-1:0][Groups-1:0] ready_q;

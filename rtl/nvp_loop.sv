@@ -8,47 +8,47 @@
 module nvp_loop
   import nvp_pkg::*;
 (
-  input  logic clk_i,
-  // rst_ni also disables the assertions, which Verilator counts as a
-  // synchronous use of an asynchronous reset
-  /* verilator lint_off SYNCASYNCNET */
-  input  logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    // rst_ni also disables the assertions, which Verilator counts as a
+    // synchronous use of an asynchronous reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // command FIFO
-  input  logic                  fetch_valid_i,
-  input  nvp_uop_t              fetch_uop_i,
-  input  logic [NVP_CMDQ_W-1:0] fetch_slot_i,
-  output logic                  fetch_ready_o,
-  output logic                  release_o,
+    // command FIFO
+    input  logic                      fetch_valid_i,
+    input  nvp_uop_t                  fetch_uop_i,
+    input  logic     [NVP_CMDQ_W-1:0] fetch_slot_i,
+    output logic                      fetch_ready_o,
+    output logic                      release_o,
 
-  // result slots
-  input  logic        result_slot_free_i,
-  output logic        result_alloc_o,
-  output logic        result_wait_o,
-  output logic        result_push_o,
-  output logic [31:0] result_data_o,
+    // result slots
+    input  logic        result_slot_free_i,
+    output logic        result_alloc_o,
+    output logic        result_wait_o,
+    output logic        result_push_o,
+    output logic [31:0] result_data_o,
 
-  // dispatch
-  output logic          disp_valid_o,
-  output nvp_dispatch_t disp_o,
-  input  logic          disp_ready_i,
+    // dispatch
+    output logic          disp_valid_o,
+    output nvp_dispatch_t disp_o,
+    input  logic          disp_ready_i,
 
-  // commit and squash
-  input  nvp_commit_t commit_i,
-  input  logic        squash_i,
+    // commit and squash
+    input nvp_commit_t commit_i,
+    input logic        squash_i,
 
-  // mode write from APB
-  input  logic      mode_wr_valid_i,
-  input  nvp_mode_t mode_wr_i,
+    // mode write from APB
+    input logic      mode_wr_valid_i,
+    input nvp_mode_t mode_wr_i,
 
-  // committed state
-  output nvp_mode_t                             mode_o,
-  output nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] loop_o,
-  output logic [NVP_LOOPBUF_W:0]                fill_o,
-  output logic                                  filling_o,
-  output nvp_areg_t [NVP_AREGS-1:0]             areg_o,
-  output logic                                  busy_o
+    // committed state
+    output nvp_mode_t                             mode_o,
+    output nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] loop_o,
+    output logic            [    NVP_LOOPBUF_W:0] fill_o,
+    output logic                                  filling_o,
+    output nvp_areg_t       [      NVP_AREGS-1:0] areg_o,
+    output logic                                  busy_o
 );
 
   localparam int unsigned UopW = $bits(nvp_uop_t);
@@ -132,45 +132,45 @@ module nvp_loop
                          !mode_wr_valid_i && !hold;
 
   nvp_loop_seq u_seq (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .advance_i         (advance),
-    .loop_cmd_i        (loop_cmd),
-    .loop_body_i       (head_uop.imm),
-    .loop_count_i      (head_uop.scalar0[NVP_COUNT_W-1:0]),
-    .squash_i          (squash_i),
-    .restore_loop_i    (restore_loop),
-    .restore_pos_i     (restore_pos),
-    .restore_fill_i    (restore_fill),
-    .restore_filling_i (restore_filling),
-    .restore_skip_i    (restore_skip),
-    .active_o          (active),
-    .from_buffer_o     (from_buffer),
-    .data_valid_o      (data_valid),
-    .skip_o            (skip),
-    .opens_body_o      (opens_body),
-    .loop_o            (stage_d.loop),
-    .pos_o             (stage_d.pos),
-    .fill_o            (stage_d.fill),
-    .filling_o         (stage_d.filling),
-    .skip_left_o       (stage_d.skip),
-    .ram_en_o          (ram_en),
-    .ram_we_o          (ram_we),
-    .ram_addr_o        (ram_addr)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .advance_i        (advance),
+      .loop_cmd_i       (loop_cmd),
+      .loop_body_i      (head_uop.imm),
+      .loop_count_i     (head_uop.scalar0[NVP_COUNT_W-1:0]),
+      .squash_i         (squash_i),
+      .restore_loop_i   (restore_loop),
+      .restore_pos_i    (restore_pos),
+      .restore_fill_i   (restore_fill),
+      .restore_filling_i(restore_filling),
+      .restore_skip_i   (restore_skip),
+      .active_o         (active),
+      .from_buffer_o    (from_buffer),
+      .data_valid_o     (data_valid),
+      .skip_o           (skip),
+      .opens_body_o     (opens_body),
+      .loop_o           (stage_d.loop),
+      .pos_o            (stage_d.pos),
+      .fill_o           (stage_d.fill),
+      .filling_o        (stage_d.filling),
+      .skip_left_o      (stage_d.skip),
+      .ram_en_o         (ram_en),
+      .ram_we_o         (ram_we),
+      .ram_addr_o       (ram_addr)
   );
 
   nvp_ram_1p #(
-    .Words (NVP_LOOPBUF_DEPTH),
-    .Width (UopW)
+      .Words(NVP_LOOPBUF_DEPTH),
+      .Width(UopW)
   ) u_buffer (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .en_i    (ram_en),
-    .we_i    (ram_we),
-    .addr_i  (ram_addr),
-    .wdata_i (fetch_uop_i),
-    .wmask_i ({UopW{1'b1}}),
-    .rdata_o (ram_rdata)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(fetch_uop_i),
+      .wmask_i({UopW{1'b1}}),
+      .rdata_o(ram_rdata)
   );
 
   // Dispatch stage
@@ -197,63 +197,63 @@ module nvp_loop
 
   // Run-ahead address registers and modes, stepped at dispatch
   nvp_loop_areg u_areg (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .dispatch_i      (disp_fire),
-    .uop_i           (stage_q.uop),
-    .squash_i        (squash_i),
-    .restore_areg_i  (restore_areg),
-    .restore_mode_i  (restore_mode),
-    .mode_wr_valid_i (mode_wr_valid_i),
-    .mode_wr_i       (mode_wr_i),
-    .mode_o          (run_mode),
-    .areg_o          (run_areg),
-    .ar_we_o         (ar_we),
-    .ar_value_o      (ar_value),
-    .mode_next_o     (next_mode),
-    .push_o          (push),
-    .push_data_o     (push_data)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dispatch_i     (disp_fire),
+      .uop_i          (stage_q.uop),
+      .squash_i       (squash_i),
+      .restore_areg_i (restore_areg),
+      .restore_mode_i (restore_mode),
+      .mode_wr_valid_i(mode_wr_valid_i),
+      .mode_wr_i      (mode_wr_i),
+      .mode_o         (run_mode),
+      .areg_o         (run_areg),
+      .ar_we_o        (ar_we),
+      .ar_value_o     (ar_value),
+      .mode_next_o    (next_mode),
+      .push_o         (push),
+      .push_data_o    (push_data)
   );
 
   nvp_loop_commit u_commit (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .push_i             (disp_fire),
-    .push_loop_i        (stage_q.loop),
-    .push_pos_i         (stage_q.pos),
-    .push_fill_i        (stage_q.fill),
-    .push_filling_i     (stage_q.filling),
-    .push_skip_i        (stage_q.skip),
-    .push_ar_we_i       (ar_we),
-    .push_ar_idx_i      (stage_q.uop.ar),
-    .push_ar_value_i    (ar_value),
-    .push_mode_i        (next_mode),
-    .push_from_fifo_i   (!stage_q.from_buffer),
-    .push_from_buffer_i (stage_q.from_buffer),
-    .push_result_i      (push),
-    .push_result_data_i (push_data),
-    .full_o             (queue_full),
-    .empty_o            (queue_empty),
-    .buffer_busy_o      (buffer_busy),
-    .commit_i           (commit_i),
-    .squash_i           (squash_i),
-    .mode_wr_valid_i    (mode_wr_valid_i),
-    .mode_wr_i          (mode_wr_i),
-    .release_o          (release_o),
-    .result_push_o      (result_push_o),
-    .result_data_o      (result_data_o),
-    .mode_o             (mode_o),
-    .loop_o             (loop_o),
-    .fill_o             (fill_o),
-    .filling_o          (filling_o),
-    .areg_o             (areg_o),
-    .restore_mode_o     (restore_mode),
-    .restore_loop_o     (restore_loop),
-    .restore_pos_o      (restore_pos),
-    .restore_fill_o     (restore_fill),
-    .restore_filling_o  (restore_filling),
-    .restore_skip_o     (restore_skip),
-    .restore_areg_o     (restore_areg)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .push_i            (disp_fire),
+      .push_loop_i       (stage_q.loop),
+      .push_pos_i        (stage_q.pos),
+      .push_fill_i       (stage_q.fill),
+      .push_filling_i    (stage_q.filling),
+      .push_skip_i       (stage_q.skip),
+      .push_ar_we_i      (ar_we),
+      .push_ar_idx_i     (stage_q.uop.ar),
+      .push_ar_value_i   (ar_value),
+      .push_mode_i       (next_mode),
+      .push_from_fifo_i  (!stage_q.from_buffer),
+      .push_from_buffer_i(stage_q.from_buffer),
+      .push_result_i     (push),
+      .push_result_data_i(push_data),
+      .full_o            (queue_full),
+      .empty_o           (queue_empty),
+      .buffer_busy_o     (buffer_busy),
+      .commit_i          (commit_i),
+      .squash_i          (squash_i),
+      .mode_wr_valid_i   (mode_wr_valid_i),
+      .mode_wr_i         (mode_wr_i),
+      .release_o         (release_o),
+      .result_push_o     (result_push_o),
+      .result_data_o     (result_data_o),
+      .mode_o            (mode_o),
+      .loop_o            (loop_o),
+      .fill_o            (fill_o),
+      .filling_o         (filling_o),
+      .areg_o            (areg_o),
+      .restore_mode_o    (restore_mode),
+      .restore_loop_o    (restore_loop),
+      .restore_pos_o     (restore_pos),
+      .restore_fill_o    (restore_fill),
+      .restore_filling_o (restore_filling),
+      .restore_skip_o    (restore_skip),
+      .restore_areg_o    (restore_areg)
   );
 
   // Dispatch payload

@@ -8,55 +8,55 @@
 module nvp_loop_commit
   import nvp_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // new record
-  input logic                                  push_i,
-  input nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] push_loop_i,
-  input logic            [  NVP_LOOPBUF_W-1:0] push_pos_i,
-  input logic            [    NVP_LOOPBUF_W:0] push_fill_i,
-  input logic                                  push_filling_i,
-  input logic            [    NVP_LOOPBUF_W:0] push_skip_i,
-  input logic                                  push_ar_we_i,
-  input logic            [     NVP_AREG_W-1:0] push_ar_idx_i,
-  input nvp_areg_t                             push_ar_value_i,
-  input nvp_mode_t                             push_mode_i,
-  input logic                                  push_from_fifo_i,
-  input logic                                  push_from_buffer_i,
-  input logic                                  push_result_i,
-  input logic            [               31:0] push_result_data_i,
+    // new record
+    input logic                                  push_i,
+    input nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] push_loop_i,
+    input logic            [  NVP_LOOPBUF_W-1:0] push_pos_i,
+    input logic            [    NVP_LOOPBUF_W:0] push_fill_i,
+    input logic                                  push_filling_i,
+    input logic            [    NVP_LOOPBUF_W:0] push_skip_i,
+    input logic                                  push_ar_we_i,
+    input logic            [     NVP_AREG_W-1:0] push_ar_idx_i,
+    input nvp_areg_t                             push_ar_value_i,
+    input nvp_mode_t                             push_mode_i,
+    input logic                                  push_from_fifo_i,
+    input logic                                  push_from_buffer_i,
+    input logic                                  push_result_i,
+    input logic            [               31:0] push_result_data_i,
 
-  // occupancy
-  output logic full_o,
-  output logic empty_o,
-  output logic buffer_busy_o,
+    // occupancy
+    output logic full_o,
+    output logic empty_o,
+    output logic buffer_busy_o,
 
-  // commit, squash and APB mode write
-  input nvp_commit_t commit_i,
-  input logic        squash_i,
-  input logic        mode_wr_valid_i,
-  input nvp_mode_t   mode_wr_i,
+    // commit, squash and APB mode write
+    input nvp_commit_t commit_i,
+    input logic        squash_i,
+    input logic        mode_wr_valid_i,
+    input nvp_mode_t   mode_wr_i,
 
-  output logic        release_o,
-  output logic        result_push_o,
-  output logic [31:0] result_data_o,
+    output logic        release_o,
+    output logic        result_push_o,
+    output logic [31:0] result_data_o,
 
-  // committed state
-  output nvp_mode_t                             mode_o,
-  output nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] loop_o,
-  output logic            [    NVP_LOOPBUF_W:0] fill_o,
-  output logic                                  filling_o,
-  output nvp_areg_t       [      NVP_AREGS-1:0] areg_o,
+    // committed state
+    output nvp_mode_t                             mode_o,
+    output nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] loop_o,
+    output logic            [    NVP_LOOPBUF_W:0] fill_o,
+    output logic                                  filling_o,
+    output nvp_areg_t       [      NVP_AREGS-1:0] areg_o,
 
-  // committed state including this cycle's commit, for a squash
-  output nvp_mode_t                             restore_mode_o,
-  output nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] restore_loop_o,
-  output logic            [  NVP_LOOPBUF_W-1:0] restore_pos_o,
-  output logic            [    NVP_LOOPBUF_W:0] restore_fill_o,
-  output logic                                  restore_filling_o,
-  output logic            [    NVP_LOOPBUF_W:0] restore_skip_o,
-  output nvp_areg_t       [      NVP_AREGS-1:0] restore_areg_o
+    // committed state including this cycle's commit, for a squash
+    output nvp_mode_t                             restore_mode_o,
+    output nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] restore_loop_o,
+    output logic            [  NVP_LOOPBUF_W-1:0] restore_pos_o,
+    output logic            [    NVP_LOOPBUF_W:0] restore_fill_o,
+    output logic                                  restore_filling_o,
+    output logic            [    NVP_LOOPBUF_W:0] restore_skip_o,
+    output nvp_areg_t       [      NVP_AREGS-1:0] restore_areg_o
 );
 
   // One record per window entry. Dispatch also waits for a free record, which
@@ -113,19 +113,19 @@ module nvp_loop_commit
   always_ff @(posedge clk_i) begin
     if (push_i) begin
       records_q[tail_q] <= '{
-        loop: push_loop_i,
-        pos: push_pos_i,
-        fill: push_fill_i,
-        filling: push_filling_i,
-        skip: push_skip_i,
-        ar_we: push_ar_we_i,
-        ar_idx: push_ar_idx_i,
-        ar_value: push_ar_value_i,
-        mode: push_mode_i,
-        from_fifo: push_from_fifo_i,
-        from_buffer: push_from_buffer_i,
-        result: push_result_i,
-        result_data: push_result_data_i
+          loop: push_loop_i,
+          pos: push_pos_i,
+          fill: push_fill_i,
+          filling: push_filling_i,
+          skip: push_skip_i,
+          ar_we: push_ar_we_i,
+          ar_idx: push_ar_idx_i,
+          ar_value: push_ar_value_i,
+          mode: push_mode_i,
+          from_fifo: push_from_fifo_i,
+          from_buffer: push_from_buffer_i,
+          result: push_result_i,
+          result_data: push_result_data_i
       };
     end
   end

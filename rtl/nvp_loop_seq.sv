@@ -9,41 +9,41 @@
 module nvp_loop_seq
   import nvp_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // instruction taken this cycle
-  input logic                   advance_i,
-  input logic                   loop_cmd_i,
-  input logic [            6:0] loop_body_i,
-  input logic [NVP_COUNT_W-1:0] loop_count_i,
+    // instruction taken this cycle
+    input logic                   advance_i,
+    input logic                   loop_cmd_i,
+    input logic [            6:0] loop_body_i,
+    input logic [NVP_COUNT_W-1:0] loop_count_i,
 
-  // restore from the committed copies
-  input logic                                  squash_i,
-  input nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] restore_loop_i,
-  input logic            [  NVP_LOOPBUF_W-1:0] restore_pos_i,
-  input logic            [    NVP_LOOPBUF_W:0] restore_fill_i,
-  input logic                                  restore_filling_i,
-  input logic            [    NVP_LOOPBUF_W:0] restore_skip_i,
+    // restore from the committed copies
+    input logic                                  squash_i,
+    input nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] restore_loop_i,
+    input logic            [  NVP_LOOPBUF_W-1:0] restore_pos_i,
+    input logic            [    NVP_LOOPBUF_W:0] restore_fill_i,
+    input logic                                  restore_filling_i,
+    input logic            [    NVP_LOOPBUF_W:0] restore_skip_i,
 
-  // fetch source and state of the entry at the head
-  output logic active_o,
-  output logic from_buffer_o,
-  output logic data_valid_o,
-  output logic skip_o,
-  output logic opens_body_o,
+    // fetch source and state of the entry at the head
+    output logic active_o,
+    output logic from_buffer_o,
+    output logic data_valid_o,
+    output logic skip_o,
+    output logic opens_body_o,
 
-  // state after the instruction taken this cycle
-  output nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] loop_o,
-  output logic            [  NVP_LOOPBUF_W-1:0] pos_o,
-  output logic            [    NVP_LOOPBUF_W:0] fill_o,
-  output logic                                  filling_o,
-  output logic            [    NVP_LOOPBUF_W:0] skip_left_o,
+    // state after the instruction taken this cycle
+    output nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] loop_o,
+    output logic            [  NVP_LOOPBUF_W-1:0] pos_o,
+    output logic            [    NVP_LOOPBUF_W:0] fill_o,
+    output logic                                  filling_o,
+    output logic            [    NVP_LOOPBUF_W:0] skip_left_o,
 
-  // loop buffer port
-  output logic                     ram_en_o,
-  output logic                     ram_we_o,
-  output logic [NVP_LOOPBUF_W-1:0] ram_addr_o
+    // loop buffer port
+    output logic                     ram_en_o,
+    output logic                     ram_we_o,
+    output logic [NVP_LOOPBUF_W-1:0] ram_addr_o
 );
 
   localparam int unsigned Levels = NVP_LOOP_LEVELS;
@@ -90,7 +90,7 @@ module nvp_loop_seq
   // Level ends at this entry
   always_comb begin
     for (int l = 0; l < Levels; l++) begin
-      ends[l] = loop_q[l].active && (loop_q[l].last == pos_q);
+      ends[l]  = loop_q[l].active && (loop_q[l].last == pos_q);
       again[l] = ends[l] && (loop_q[l].remaining[NVP_COUNT_W-1:1] != '0);
     end
   end
@@ -127,7 +127,7 @@ module nvp_loop_seq
     end
   end
 
-  assign open_start = in_loop ? pos_q + 1'b1 : '0;
+  assign open_start  = in_loop ? pos_q + 1'b1 : '0;
   assign outer_steps = ends[0] && !(branch && (branch_level != '0));
 
   // Next loop state

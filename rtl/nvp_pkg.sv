@@ -226,66 +226,66 @@ package nvp_pkg;
 
   // Mode register, also the APB MODE layout from bit 0 up
   typedef struct packed {
-    logic       trap_inv;
-    logic       trap_ovf;
-    logic       ftz;
-    nvp_frm_e   frm;
-    logic       sat;
-    nvp_rnd_e   rnd;
+    logic                trap_inv;
+    logic                trap_ovf;
+    logic                ftz;
+    nvp_frm_e            frm;
+    logic                sat;
+    nvp_rnd_e            rnd;
     logic [NVP_VL_W-1:0] vl;
   } nvp_mode_t;
 
   localparam nvp_mode_t NVP_MODE_RESET = '{
-    trap_inv: 1'b0,
-    trap_ovf: 1'b0,
-    ftz: 1'b0,
-    frm: NVP_FRM_RNE,
-    sat: 1'b1,
-    rnd: NVP_RND_HALF_EVEN,
-    vl: NVP_VL_W'(NVP_ELEMS)
+      trap_inv: 1'b0,
+      trap_ovf: 1'b0,
+      ftz: 1'b0,
+      frm: NVP_FRM_RNE,
+      sat: 1'b1,
+      rnd: NVP_RND_HALF_EVEN,
+      vl: NVP_VL_W'(NVP_ELEMS)
   };
 
   // Decoded instruction
   typedef struct packed {
-    nvp_unit_e  unit;
-    logic [4:0] func;
-    logic [NVP_VREG_W-1:0] vd;
-    logic [NVP_VREG_W-1:0] vs1;
-    logic [NVP_VREG_W-1:0] vs2;
-    logic [NVP_VREG_W-1:0] vs3;
-    logic [NVP_AREG_W-1:0] ar;
+    nvp_unit_e                unit;
+    logic [4:0]               func;
+    logic [NVP_VREG_W-1:0]    vd;
+    logic [NVP_VREG_W-1:0]    vs1;
+    logic [NVP_VREG_W-1:0]    vs2;
+    logic [NVP_VREG_W-1:0]    vs3;
+    logic [NVP_AREG_W-1:0]    ar;
     logic [NVP_ACC_IDX_W-1:0] acc;
-    nvp_src_e   src;
-    logic       rnd_en;
-    nvp_rnd_e   rnd;
-    logic       sat_en;
-    logic       sat;
-    logic       postmod;
-    logic       wb;
-    logic [5:0] shift;
-    logic       q15;
-    nvp_amode_e amode;
-    logic       circ;
-    logic [3:0] log2n;
-    logic [6:0] imm;
-    logic [31:0] scalar0;
-    logic [31:0] scalar1;
+    nvp_src_e                 src;
+    logic                     rnd_en;
+    nvp_rnd_e                 rnd;
+    logic                     sat_en;
+    logic                     sat;
+    logic                     postmod;
+    logic                     wb;
+    logic [5:0]               shift;
+    logic                     q15;
+    nvp_amode_e               amode;
+    logic                     circ;
+    logic [3:0]               log2n;
+    logic [6:0]               imm;
+    logic [31:0]              scalar0;
+    logic [31:0]              scalar1;
     // resources, filled in by decode
-    logic       rd_vs1;
-    logic       rd_vs2;
-    logic       rd_vs3;
-    logic       rd_elem;
-    logic       wr_vd;
-    logic       wr_vd1;
-    logic       vector;
-    logic       result;
-    logic       rejected;
+    logic                     rd_vs1;
+    logic                     rd_vs2;
+    logic                     rd_vs3;
+    logic                     rd_elem;
+    logic                     wr_vd;
+    logic                     wr_vd1;
+    logic                     vector;
+    logic                     result;
+    logic                     rejected;
   } nvp_uop_t;
 
   // Instruction as it leaves fetch, with its run-ahead context
   typedef struct packed {
-    nvp_uop_t   uop;
-    nvp_mode_t  mode;
+    nvp_uop_t uop;
+    nvp_mode_t mode;
     logic [31:0] addr;
     logic [31:0] base;
     logic [31:0] length;
@@ -435,23 +435,23 @@ package nvp_pkg;
   localparam int unsigned NVP_CPORTS = 2;
 
   // APB register offsets
-  localparam logic [11:0] NVP_REG_ID         = 12'h000;
-  localparam logic [11:0] NVP_REG_CTRL       = 12'h004;
-  localparam logic [11:0] NVP_REG_STATUS     = 12'h008;
-  localparam logic [11:0] NVP_REG_ERROR      = 12'h00C;
-  localparam logic [11:0] NVP_REG_FLAGS      = 12'h010;
-  localparam logic [11:0] NVP_REG_IRQ_EN     = 12'h014;
+  localparam logic [11:0] NVP_REG_ID = 12'h000;
+  localparam logic [11:0] NVP_REG_CTRL = 12'h004;
+  localparam logic [11:0] NVP_REG_STATUS = 12'h008;
+  localparam logic [11:0] NVP_REG_ERROR = 12'h00C;
+  localparam logic [11:0] NVP_REG_FLAGS = 12'h010;
+  localparam logic [11:0] NVP_REG_IRQ_EN = 12'h014;
   localparam logic [11:0] NVP_REG_IRQ_STATUS = 12'h018;
-  localparam logic [11:0] NVP_REG_MODE       = 12'h020;
+  localparam logic [11:0] NVP_REG_MODE = 12'h020;
   localparam logic [11:0] NVP_REG_TRAP_CAUSE = 12'h030;
-  localparam logic [11:0] NVP_REG_TRAP_POS   = 12'h034;
+  localparam logic [11:0] NVP_REG_TRAP_POS = 12'h034;
   localparam logic [11:0] NVP_REG_TRAP_SCALAR = 12'h038;
-  localparam logic [11:0] NVP_REG_LOOP0      = 12'h040;
-  localparam logic [11:0] NVP_REG_FILL       = 12'h064;
-  localparam logic [11:0] NVP_REG_AREG0      = 12'h100;
-  localparam logic [11:0] NVP_REG_PROT0      = 12'h200;
-  localparam logic [11:0] NVP_REG_WATCH0     = 12'h240;
-  localparam logic [11:0] NVP_REG_COUNT0     = 12'h280;
+  localparam logic [11:0] NVP_REG_LOOP0 = 12'h040;
+  localparam logic [11:0] NVP_REG_FILL = 12'h064;
+  localparam logic [11:0] NVP_REG_AREG0 = 12'h100;
+  localparam logic [11:0] NVP_REG_PROT0 = 12'h200;
+  localparam logic [11:0] NVP_REG_WATCH0 = 12'h240;
+  localparam logic [11:0] NVP_REG_COUNT0 = 12'h280;
 
   localparam logic [15:0] NVP_ID_MAGIC = 16'h4E56;
   localparam logic [3:0] NVP_ID_VERSION = 4'd1;
@@ -467,7 +467,7 @@ package nvp_pkg;
   function automatic logic nvp_may_write(nvp_horizon_t horizon, nvp_tag_t tag,
                                          logic [NVP_GROUP_W-1:0] group);
     return !horizon.valid || nvp_older(tag, horizon.tag) ||
-           ((tag == horizon.tag) && horizon.cleared[group]);
+        ((tag == horizon.tag) && horizon.cleared[group]);
   endfunction
 
 endpackage

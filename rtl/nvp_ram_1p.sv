@@ -5,43 +5,43 @@
 `include "nvp_assert.svh"
 
 module nvp_ram_1p #(
-  parameter int unsigned Words = 1024,
-  parameter int unsigned Width = 32,
-  localparam int unsigned AddrW = $clog2(Words)
+    parameter  int unsigned Words = 1024,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned AddrW = $clog2(Words)
 ) (
-  input  logic             clk_i,
-  // only the model's assertions use the reset
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic             rst_ni,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic             en_i,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] addr_i,
-  input  logic [Width-1:0] wdata_i,
-  input  logic [Width-1:0] wmask_i,
-  output logic [Width-1:0] rdata_o
+    input  logic             clk_i,
+    // only the model's assertions use the reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             en_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    input  logic [Width-1:0] wmask_i,
+    output logic [Width-1:0] rdata_o
 );
 
 `ifdef NVP_USE_MACROS
   if (Words == 1024 && Width == 32) begin : g_macro
     RM_IHPSG13_1P_1024x32_c2_bm_bist u_macro (
-      .A_CLK       (clk_i),
-      .A_MEN       (en_i),
-      .A_WEN       (en_i && we_i),
-      .A_REN       (en_i && !we_i),
-      .A_ADDR      (addr_i),
-      .A_DIN       (wdata_i),
-      .A_DLY       (1'b1),
-      .A_DOUT      (rdata_o),
-      .A_BM        (wmask_i),
-      .A_BIST_CLK  (1'b0),
-      .A_BIST_EN   (1'b0),
-      .A_BIST_MEN  (1'b0),
-      .A_BIST_WEN  (1'b0),
-      .A_BIST_REN  (1'b0),
-      .A_BIST_ADDR ('0),
-      .A_BIST_DIN  ('0),
-      .A_BIST_BM   ('0)
+        .A_CLK      (clk_i),
+        .A_MEN      (en_i),
+        .A_WEN      (en_i && we_i),
+        .A_REN      (en_i && !we_i),
+        .A_ADDR     (addr_i),
+        .A_DIN      (wdata_i),
+        .A_DLY      (1'b1),
+        .A_DOUT     (rdata_o),
+        .A_BM       (wmask_i),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR('0),
+        .A_BIST_DIN ('0),
+        .A_BIST_BM  ('0)
     );
   end else if (Words == 64) begin : g_tiles
     // 64-bit slices, the top slice padded with zeros
@@ -56,34 +56,34 @@ module nvp_ram_1p #(
 
     assign wdata_pad = PaddedW'(wdata_i);
     assign wmask_pad = PaddedW'(wmask_i);
-    assign rdata_o = rdata_pad[Width-1:0];
+    assign rdata_o   = rdata_pad[Width-1:0];
 
     for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
       RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
-        .A_CLK       (clk_i),
-        .A_MEN       (en_i),
-        .A_WEN       (en_i && we_i),
-        .A_REN       (en_i && !we_i),
-        .A_ADDR      (addr_i),
-        .A_DIN       (wdata_pad[tile*64+:64]),
-        .A_DLY       (1'b1),
-        .A_DOUT      (rdata_pad[tile*64+:64]),
-        .A_BM        (wmask_pad[tile*64+:64]),
-        .A_BIST_CLK  (1'b0),
-        .A_BIST_EN   (1'b0),
-        .A_BIST_MEN  (1'b0),
-        .A_BIST_WEN  (1'b0),
-        .A_BIST_REN  (1'b0),
-        .A_BIST_ADDR ('0),
-        .A_BIST_DIN  ('0),
-        .A_BIST_BM   ('0)
+          .A_CLK      (clk_i),
+          .A_MEN      (en_i),
+          .A_WEN      (en_i && we_i),
+          .A_REN      (en_i && !we_i),
+          .A_ADDR     (addr_i),
+          .A_DIN      (wdata_pad[tile*64+:64]),
+          .A_DLY      (1'b1),
+          .A_DOUT     (rdata_pad[tile*64+:64]),
+          .A_BM       (wmask_pad[tile*64+:64]),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR('0),
+          .A_BIST_DIN ('0),
+          .A_BIST_BM  ('0)
       );
     end
   end else begin : g_bad_size
     $error("nvp_ram_1p: no macro of this size");
   end
 `else
-  logic [Width-1:0] mem_q[Words] /* verilator public_flat_rw */;
+  logic [Width-1:0] mem_q[Words]  /* verilator public_flat_rw */;
   logic [Width-1:0] rdata_q;
 
   always_ff @(posedge clk_i) begin

@@ -9,170 +9,170 @@
 module nvp_top
   import nvp_pkg::*;
 #(
-  parameter int unsigned Lanes = NVP_LANES,
-  parameter int unsigned Regs = NVP_VREGS
+    parameter int unsigned Lanes = NVP_LANES,
+    parameter int unsigned Regs  = NVP_VREGS
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // command port
-  input  logic        cmd_valid_i,
-  output logic        cmd_ready_o,
-  input  logic [63:0] cmd_instr_i,
-  input  logic [31:0] cmd_scalar0_i,
-  input  logic [31:0] cmd_scalar1_i,
+    // command port
+    input  logic        cmd_valid_i,
+    output logic        cmd_ready_o,
+    input  logic [63:0] cmd_instr_i,
+    input  logic [31:0] cmd_scalar0_i,
+    input  logic [31:0] cmd_scalar1_i,
 
-  // scalar result port
-  output logic        res_valid_o,
-  input  logic        res_ready_i,
-  output logic [31:0] res_data_o,
+    // scalar result port
+    output logic        res_valid_o,
+    input  logic        res_ready_i,
+    output logic [31:0] res_data_o,
 
-  // APB
-  input  logic                      psel_i,
-  input  logic                      penable_i,
-  input  logic                      pwrite_i,
-  input  logic [NVP_APB_ADDR_W-1:0] paddr_i,
-  input  logic [31:0]               pwdata_i,
-  input  logic [3:0]                pstrb_i,
-  input  logic [2:0]                pprot_i,
-  output logic [31:0]               prdata_o,
-  output logic                      pready_o,
-  output logic                      pslverr_o,
+    // APB
+    input  logic                      psel_i,
+    input  logic                      penable_i,
+    input  logic                      pwrite_i,
+    input  logic [NVP_APB_ADDR_W-1:0] paddr_i,
+    input  logic [              31:0] pwdata_i,
+    input  logic [               3:0] pstrb_i,
+    input  logic [               2:0] pprot_i,
+    output logic [              31:0] prdata_o,
+    output logic                      pready_o,
+    output logic                      pslverr_o,
 
-  // AXI4 slave
-  input  logic [NVP_AXI_ID_W-1:0]     s_axi_awid_i,
-  input  logic [NVP_AXI_ADDR_W-1:0]   s_axi_awaddr_i,
-  input  logic [7:0]                  s_axi_awlen_i,
-  input  logic [2:0]                  s_axi_awsize_i,
-  input  logic [1:0]                  s_axi_awburst_i,
-  input  logic                        s_axi_awlock_i,
-  input  logic [3:0]                  s_axi_awcache_i,
-  input  logic [2:0]                  s_axi_awprot_i,
-  input  logic [3:0]                  s_axi_awqos_i,
-  input  logic                        s_axi_awvalid_i,
-  output logic                        s_axi_awready_o,
-  input  logic [NVP_AXI_DATA_W-1:0]   s_axi_wdata_i,
-  input  logic [NVP_AXI_DATA_W/8-1:0] s_axi_wstrb_i,
-  input  logic                        s_axi_wlast_i,
-  input  logic                        s_axi_wvalid_i,
-  output logic                        s_axi_wready_o,
-  output logic [NVP_AXI_ID_W-1:0]     s_axi_bid_o,
-  output logic [1:0]                  s_axi_bresp_o,
-  output logic                        s_axi_bvalid_o,
-  input  logic                        s_axi_bready_i,
-  input  logic [NVP_AXI_ID_W-1:0]     s_axi_arid_i,
-  input  logic [NVP_AXI_ADDR_W-1:0]   s_axi_araddr_i,
-  input  logic [7:0]                  s_axi_arlen_i,
-  input  logic [2:0]                  s_axi_arsize_i,
-  input  logic [1:0]                  s_axi_arburst_i,
-  input  logic                        s_axi_arlock_i,
-  input  logic [3:0]                  s_axi_arcache_i,
-  input  logic [2:0]                  s_axi_arprot_i,
-  input  logic [3:0]                  s_axi_arqos_i,
-  input  logic                        s_axi_arvalid_i,
-  output logic                        s_axi_arready_o,
-  output logic [NVP_AXI_ID_W-1:0]     s_axi_rid_o,
-  output logic [NVP_AXI_DATA_W-1:0]   s_axi_rdata_o,
-  output logic [1:0]                  s_axi_rresp_o,
-  output logic                        s_axi_rlast_o,
-  output logic                        s_axi_rvalid_o,
-  input  logic                        s_axi_rready_i,
+    // AXI4 slave
+    input  logic [    NVP_AXI_ID_W-1:0] s_axi_awid_i,
+    input  logic [  NVP_AXI_ADDR_W-1:0] s_axi_awaddr_i,
+    input  logic [                 7:0] s_axi_awlen_i,
+    input  logic [                 2:0] s_axi_awsize_i,
+    input  logic [                 1:0] s_axi_awburst_i,
+    input  logic                        s_axi_awlock_i,
+    input  logic [                 3:0] s_axi_awcache_i,
+    input  logic [                 2:0] s_axi_awprot_i,
+    input  logic [                 3:0] s_axi_awqos_i,
+    input  logic                        s_axi_awvalid_i,
+    output logic                        s_axi_awready_o,
+    input  logic [  NVP_AXI_DATA_W-1:0] s_axi_wdata_i,
+    input  logic [NVP_AXI_DATA_W/8-1:0] s_axi_wstrb_i,
+    input  logic                        s_axi_wlast_i,
+    input  logic                        s_axi_wvalid_i,
+    output logic                        s_axi_wready_o,
+    output logic [    NVP_AXI_ID_W-1:0] s_axi_bid_o,
+    output logic [                 1:0] s_axi_bresp_o,
+    output logic                        s_axi_bvalid_o,
+    input  logic                        s_axi_bready_i,
+    input  logic [    NVP_AXI_ID_W-1:0] s_axi_arid_i,
+    input  logic [  NVP_AXI_ADDR_W-1:0] s_axi_araddr_i,
+    input  logic [                 7:0] s_axi_arlen_i,
+    input  logic [                 2:0] s_axi_arsize_i,
+    input  logic [                 1:0] s_axi_arburst_i,
+    input  logic                        s_axi_arlock_i,
+    input  logic [                 3:0] s_axi_arcache_i,
+    input  logic [                 2:0] s_axi_arprot_i,
+    input  logic [                 3:0] s_axi_arqos_i,
+    input  logic                        s_axi_arvalid_i,
+    output logic                        s_axi_arready_o,
+    output logic [    NVP_AXI_ID_W-1:0] s_axi_rid_o,
+    output logic [  NVP_AXI_DATA_W-1:0] s_axi_rdata_o,
+    output logic [                 1:0] s_axi_rresp_o,
+    output logic                        s_axi_rlast_o,
+    output logic                        s_axi_rvalid_o,
+    input  logic                        s_axi_rready_i,
 
-  // host interrupts
-  output logic irq_o,
-  input  logic irq_req_i
+    // host interrupts
+    output logic irq_o,
+    input  logic irq_req_i
 );
 
-  logic rst_n;
+  logic                                                                       rst_n;
 
   // command FIFO and fetch
-  logic                  fetch_valid;
-  nvp_uop_t              fetch_uop;
-  logic [NVP_CMDQ_W-1:0] fetch_slot;
-  logic                  fetch_ready;
-  logic                  release_entry;
+  logic                                                                       fetch_valid;
+  nvp_uop_t                                                                   fetch_uop;
+  logic            [      NVP_CMDQ_W-1:0]                                     fetch_slot;
+  logic                                                                       fetch_ready;
+  logic                                                                       release_entry;
 
   // result slots
-  logic        result_slot_free;
-  logic        result_alloc;
-  logic        result_wait;
-  logic        result_push;
-  logic [31:0] result_data;
+  logic                                                                       result_slot_free;
+  logic                                                                       result_alloc;
+  logic                                                                       result_wait;
+  logic                                                                       result_push;
+  logic            [                31:0]                                     result_data;
 
   // dispatch
-  logic            disp_valid;
-  nvp_dispatch_t   disp;
-  logic            disp_ready;
-  nvp_dispatched_t dispatched;
+  logic                                                                       disp_valid;
+  nvp_dispatch_t                                                              disp;
+  logic                                                                       disp_ready;
+  nvp_dispatched_t                                                            dispatched;
 
   // committed state
-  nvp_mode_t                             mode;
-  logic                                  mode_wr_valid;
-  nvp_mode_t                             mode_wr;
-  nvp_loop_level_t [NVP_LOOP_LEVELS-1:0] loop_state;
-  logic [NVP_LOOPBUF_W:0]                fill;
-  logic                                  filling;
-  nvp_areg_t [NVP_AREGS-1:0]             areg;
-  logic [4:0]                            flags_set;
+  nvp_mode_t                                                                  mode;
+  logic                                                                       mode_wr_valid;
+  nvp_mode_t                                                                  mode_wr;
+  nvp_loop_level_t [ NVP_LOOP_LEVELS-1:0]                                     loop_state;
+  logic            [     NVP_LOOPBUF_W:0]                                     fill;
+  logic                                                                       filling;
+  nvp_areg_t       [       NVP_AREGS-1:0]                                     areg;
+  logic            [                 4:0]                                     flags_set;
 
   // register file
-  nvp_rdreq_t [NVP_FUS-1:0]                    rdreq;
-  logic [NVP_FUS-1:0]                          rd_issued;
-  logic [NVP_FUS-1:0]                          opnd_valid;
-  nvp_group_t [NVP_FUS-1:0]                    opnd_grp;
-  logic [NVP_FUS-1:0][2:0][Lanes-1:0][31:0]    opnd_data;
-  logic [NVP_FUS-1:0][31:0]                    opnd_elem;
-  logic [NVP_FUS-1:0]                          opnd_ready;
-  nvp_wrreq_t [NVP_WPORTS-1:0]                 wrreq;
-  logic [NVP_WPORTS-1:0][Lanes-1:0][31:0]      wr_data;
-  logic [NVP_WPORTS-1:0]                       wr_gnt;
-  nvp_wrdone_t [NVP_BANKS-1:0]                 wrdone;
+  nvp_rdreq_t      [         NVP_FUS-1:0]                                     rdreq;
+  logic            [         NVP_FUS-1:0]                                     rd_issued;
+  logic            [         NVP_FUS-1:0]                                     opnd_valid;
+  nvp_group_t      [         NVP_FUS-1:0]                                     opnd_grp;
+  logic            [         NVP_FUS-1:0][              2:0][Lanes-1:0][31:0] opnd_data;
+  logic            [         NVP_FUS-1:0][             31:0]                  opnd_elem;
+  logic            [         NVP_FUS-1:0]                                     opnd_ready;
+  nvp_wrreq_t      [      NVP_WPORTS-1:0]                                     wrreq;
+  logic            [      NVP_WPORTS-1:0][        Lanes-1:0][     31:0]       wr_data;
+  logic            [      NVP_WPORTS-1:0]                                     wr_gnt;
+  nvp_wrdone_t     [       NVP_BANKS-1:0]                                     wrdone;
 
   // horizon and commit
-  nvp_clear_t [NVP_CPORTS-1:0] clear;
-  nvp_done_t [NVP_DPORTS-1:0]  done;
-  nvp_horizon_t                horizon;
-  nvp_commit_t                 commit;
-  logic                        squash;
+  nvp_clear_t      [      NVP_CPORTS-1:0]                                     clear;
+  nvp_done_t       [      NVP_DPORTS-1:0]                                     done;
+  nvp_horizon_t                                                               horizon;
+  nvp_commit_t                                                                commit;
+  logic                                                                       squash;
 
   // host control and status
-  logic        halt_req;
-  logic        resume_req;
-  logic        abort_req;
-  logic        trapped;
-  logic        halted;
-  logic        trap_event;
-  logic        halt_event;
-  logic [31:0] trap_cause;
-  logic [31:0] trap_pos;
-  logic [31:0] trap_scalar;
-  nvp_prot_t [NVP_PROT_REGIONS-1:0]  prot;
-  nvp_watch_t [NVP_WATCHPOINTS-1:0] watch;
+  logic                                                                       halt_req;
+  logic                                                                       resume_req;
+  logic                                                                       abort_req;
+  logic                                                                       trapped;
+  logic                                                                       halted;
+  logic                                                                       trap_event;
+  logic                                                                       halt_event;
+  logic            [                31:0]                                     trap_cause;
+  logic            [                31:0]                                     trap_pos;
+  logic            [                31:0]                                     trap_scalar;
+  nvp_prot_t       [NVP_PROT_REGIONS-1:0]                                     prot;
+  nvp_watch_t      [ NVP_WATCHPOINTS-1:0]                                     watch;
 
   // unit status
-  logic loop_busy;
-  logic issue_busy;
-  logic mac_busy;
-  logic lsu_busy;
-  logic lsu_quiet;
-  logic trap_busy;
-  logic sat_set;
-  logic busy;
-  logic quiescent;
+  logic                                                                       loop_busy;
+  logic                                                                       issue_busy;
+  logic                                                                       mac_busy;
+  logic                                                                       lsu_busy;
+  logic                                                                       lsu_quiet;
+  logic                                                                       trap_busy;
+  logic                                                                       sat_set;
+  logic                                                                       busy;
+  logic                                                                       quiescent;
 
   // TCM core port
-  logic [NVP_TCM_BANKS-1:0]                    tcm_req;
-  logic [NVP_TCM_BANKS-1:0]                    tcm_we;
-  logic [NVP_TCM_BANKS-1:0][NVP_TCM_ROW_W-1:0] tcm_row;
-  logic [NVP_TCM_BANKS-1:0][31:0]              tcm_wdata;
-  logic [NVP_TCM_BANKS-1:0]                    tcm_gnt;
-  logic [NVP_TCM_BANKS-1:0]                    tcm_rvalid;
-  logic [NVP_TCM_BANKS-1:0][31:0]              tcm_rdata;
+  logic            [   NVP_TCM_BANKS-1:0]                                     tcm_req;
+  logic            [   NVP_TCM_BANKS-1:0]                                     tcm_we;
+  logic            [   NVP_TCM_BANKS-1:0][NVP_TCM_ROW_W-1:0]                  tcm_row;
+  logic            [   NVP_TCM_BANKS-1:0][             31:0]                  tcm_wdata;
+  logic            [   NVP_TCM_BANKS-1:0]                                     tcm_gnt;
+  logic            [   NVP_TCM_BANKS-1:0]                                     tcm_rvalid;
+  logic            [   NVP_TCM_BANKS-1:0][             31:0]                  tcm_rdata;
 
   nvp_reset_sync u_reset_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .rst_no (rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   assign busy = loop_busy || issue_busy || mac_busy || lsu_busy || trap_busy;
@@ -180,177 +180,177 @@ module nvp_top
   assign flags_set = {sat_set, 4'b0000};
 
   nvp_cmdq u_cmdq (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .cmd_valid_i        (cmd_valid_i),
-    .cmd_ready_o        (cmd_ready_o),
-    .cmd_instr_i        (cmd_instr_i),
-    .cmd_scalar0_i      (cmd_scalar0_i),
-    .cmd_scalar1_i      (cmd_scalar1_i),
-    .res_valid_o        (res_valid_o),
-    .res_ready_i        (res_ready_i),
-    .res_data_o         (res_data_o),
-    .psel_i             (psel_i),
-    .penable_i          (penable_i),
-    .pwrite_i           (pwrite_i),
-    .paddr_i            (paddr_i),
-    .pwdata_i           (pwdata_i),
-    .pstrb_i            (pstrb_i),
-    .pprot_i            (pprot_i),
-    .prdata_o           (prdata_o),
-    .pready_o           (pready_o),
-    .pslverr_o          (pslverr_o),
-    .irq_o              (irq_o),
-    .fetch_valid_o      (fetch_valid),
-    .fetch_uop_o        (fetch_uop),
-    .fetch_slot_o       (fetch_slot),
-    .fetch_ready_i      (fetch_ready),
-    .release_i          (release_entry),
-    .squash_i           (squash),
-    .result_slot_free_o (result_slot_free),
-    .result_alloc_i     (result_alloc),
-    .result_push_i      (result_push),
-    .result_data_i      (result_data),
-    .mode_i             (mode),
-    .mode_wr_valid_o    (mode_wr_valid),
-    .mode_wr_o          (mode_wr),
-    .loop_i             (loop_state),
-    .fill_i             (fill),
-    .filling_i          (filling),
-    .areg_i             (areg),
-    .flags_set_i        (flags_set),
-    .busy_i             (busy),
-    .quiescent_i        (quiescent),
-    .result_wait_i      (result_wait),
-    .trapped_i          (trapped),
-    .halted_i           (halted),
-    .trap_event_i       (trap_event),
-    .halt_event_i       (halt_event),
-    .trap_cause_i       (trap_cause),
-    .trap_pos_i         (trap_pos),
-    .trap_scalar_i      (trap_scalar),
-    .halt_req_o         (halt_req),
-    .resume_req_o       (resume_req),
-    .abort_req_o        (abort_req),
-    .prot_o             (prot),
-    .watch_o            (watch)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cmd_valid_i       (cmd_valid_i),
+      .cmd_ready_o       (cmd_ready_o),
+      .cmd_instr_i       (cmd_instr_i),
+      .cmd_scalar0_i     (cmd_scalar0_i),
+      .cmd_scalar1_i     (cmd_scalar1_i),
+      .res_valid_o       (res_valid_o),
+      .res_ready_i       (res_ready_i),
+      .res_data_o        (res_data_o),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .pprot_i           (pprot_i),
+      .prdata_o          (prdata_o),
+      .pready_o          (pready_o),
+      .pslverr_o         (pslverr_o),
+      .irq_o             (irq_o),
+      .fetch_valid_o     (fetch_valid),
+      .fetch_uop_o       (fetch_uop),
+      .fetch_slot_o      (fetch_slot),
+      .fetch_ready_i     (fetch_ready),
+      .release_i         (release_entry),
+      .squash_i          (squash),
+      .result_slot_free_o(result_slot_free),
+      .result_alloc_i    (result_alloc),
+      .result_push_i     (result_push),
+      .result_data_i     (result_data),
+      .mode_i            (mode),
+      .mode_wr_valid_o   (mode_wr_valid),
+      .mode_wr_o         (mode_wr),
+      .loop_i            (loop_state),
+      .fill_i            (fill),
+      .filling_i         (filling),
+      .areg_i            (areg),
+      .flags_set_i       (flags_set),
+      .busy_i            (busy),
+      .quiescent_i       (quiescent),
+      .result_wait_i     (result_wait),
+      .trapped_i         (trapped),
+      .halted_i          (halted),
+      .trap_event_i      (trap_event),
+      .halt_event_i      (halt_event),
+      .trap_cause_i      (trap_cause),
+      .trap_pos_i        (trap_pos),
+      .trap_scalar_i     (trap_scalar),
+      .halt_req_o        (halt_req),
+      .resume_req_o      (resume_req),
+      .abort_req_o       (abort_req),
+      .prot_o            (prot),
+      .watch_o           (watch)
   );
 
   nvp_loop u_loop (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .fetch_valid_i      (fetch_valid),
-    .fetch_uop_i        (fetch_uop),
-    .fetch_slot_i       (fetch_slot),
-    .fetch_ready_o      (fetch_ready),
-    .release_o          (release_entry),
-    .result_slot_free_i (result_slot_free),
-    .result_alloc_o     (result_alloc),
-    .result_wait_o      (result_wait),
-    .result_push_o      (result_push),
-    .result_data_o      (result_data),
-    .disp_valid_o       (disp_valid),
-    .disp_o             (disp),
-    .disp_ready_i       (disp_ready),
-    .commit_i           (commit),
-    .squash_i           (squash),
-    .mode_wr_valid_i    (mode_wr_valid),
-    .mode_wr_i          (mode_wr),
-    .mode_o             (mode),
-    .loop_o             (loop_state),
-    .fill_o             (fill),
-    .filling_o          (filling),
-    .areg_o             (areg),
-    .busy_o             (loop_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .fetch_valid_i     (fetch_valid),
+      .fetch_uop_i       (fetch_uop),
+      .fetch_slot_i      (fetch_slot),
+      .fetch_ready_o     (fetch_ready),
+      .release_o         (release_entry),
+      .result_slot_free_i(result_slot_free),
+      .result_alloc_o    (result_alloc),
+      .result_wait_o     (result_wait),
+      .result_push_o     (result_push),
+      .result_data_o     (result_data),
+      .disp_valid_o      (disp_valid),
+      .disp_o            (disp),
+      .disp_ready_i      (disp_ready),
+      .commit_i          (commit),
+      .squash_i          (squash),
+      .mode_wr_valid_i   (mode_wr_valid),
+      .mode_wr_i         (mode_wr),
+      .mode_o            (mode),
+      .loop_o            (loop_state),
+      .fill_o            (fill),
+      .filling_o         (filling),
+      .areg_o            (areg),
+      .busy_o            (loop_busy)
   );
 
   nvp_issue #(
-    .Lanes (Lanes),
-    .Regs  (Regs)
+      .Lanes(Lanes),
+      .Regs (Regs)
   ) u_issue (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .disp_valid_i (disp_valid),
-    .disp_i       (disp),
-    .disp_ready_o (disp_ready),
-    .dispatched_o (dispatched),
-    .rdreq_o      (rdreq),
-    .rd_issued_i  (rd_issued),
-    .wrdone_i     (wrdone),
-    .done_i       (done),
-    .commit_i     (commit),
-    .lsu_quiet_i  (lsu_quiet),
-    .squash_i     (squash),
-    .busy_o       (issue_busy)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .disp_valid_i(disp_valid),
+      .disp_i      (disp),
+      .disp_ready_o(disp_ready),
+      .dispatched_o(dispatched),
+      .rdreq_o     (rdreq),
+      .rd_issued_i (rd_issued),
+      .wrdone_i    (wrdone),
+      .done_i      (done),
+      .commit_i    (commit),
+      .lsu_quiet_i (lsu_quiet),
+      .squash_i    (squash),
+      .busy_o      (issue_busy)
   );
 
   nvp_vrf #(
-    .Lanes (Lanes),
-    .Regs  (Regs)
+      .Lanes(Lanes),
+      .Regs (Regs)
   ) u_vrf (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .rdreq_i      (rdreq),
-    .rd_issued_o  (rd_issued),
-    .opnd_valid_o (opnd_valid),
-    .opnd_grp_o   (opnd_grp),
-    .opnd_data_o  (opnd_data),
-    .opnd_elem_o  (opnd_elem),
-    .opnd_ready_i (opnd_ready),
-    .wrreq_i      (wrreq),
-    .wr_data_i    (wr_data),
-    .wr_gnt_o     (wr_gnt),
-    .wrdone_o     (wrdone)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .rdreq_i     (rdreq),
+      .rd_issued_o (rd_issued),
+      .opnd_valid_o(opnd_valid),
+      .opnd_grp_o  (opnd_grp),
+      .opnd_data_o (opnd_data),
+      .opnd_elem_o (opnd_elem),
+      .opnd_ready_i(opnd_ready),
+      .wrreq_i     (wrreq),
+      .wr_data_i   (wr_data),
+      .wr_gnt_o    (wr_gnt),
+      .wrdone_o    (wrdone)
   );
 
   nvp_mac #(
-    .Lanes (Lanes)
+      .Lanes(Lanes)
   ) u_mac (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .opnd_valid_i (opnd_valid[NVP_FU_MAC]),
-    .opnd_grp_i   (opnd_grp[NVP_FU_MAC]),
-    .opnd_data_i  (opnd_data[NVP_FU_MAC]),
-    .opnd_elem_i  (opnd_elem[NVP_FU_MAC]),
-    .opnd_ready_o (opnd_ready[NVP_FU_MAC]),
-    .wrreq_o      (wrreq[NVP_WP_MAC]),
-    .wr_data_o    (wr_data[NVP_WP_MAC]),
-    .wr_gnt_i     (wr_gnt[NVP_WP_MAC]),
-    .horizon_i    (horizon),
-    .squash_i     (squash),
-    .done_o       (done[NVP_DP_MAC]),
-    .sat_set_o    (sat_set),
-    .busy_o       (mac_busy)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .opnd_valid_i(opnd_valid[NVP_FU_MAC]),
+      .opnd_grp_i  (opnd_grp[NVP_FU_MAC]),
+      .opnd_data_i (opnd_data[NVP_FU_MAC]),
+      .opnd_elem_i (opnd_elem[NVP_FU_MAC]),
+      .opnd_ready_o(opnd_ready[NVP_FU_MAC]),
+      .wrreq_o     (wrreq[NVP_WP_MAC]),
+      .wr_data_o   (wr_data[NVP_WP_MAC]),
+      .wr_gnt_i    (wr_gnt[NVP_WP_MAC]),
+      .horizon_i   (horizon),
+      .squash_i    (squash),
+      .done_o      (done[NVP_DP_MAC]),
+      .sat_set_o   (sat_set),
+      .busy_o      (mac_busy)
   );
 
   nvp_lsu #(
-    .Lanes (Lanes)
+      .Lanes(Lanes)
   ) u_lsu (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .opnd_valid_i (opnd_valid[NVP_FU_LSU]),
-    .opnd_grp_i   (opnd_grp[NVP_FU_LSU]),
-    .opnd_data_i  (opnd_data[NVP_FU_LSU]),
-    .opnd_ready_o (opnd_ready[NVP_FU_LSU]),
-    .clear_o      (clear[NVP_CP_LSU]),
-    .horizon_i    (horizon),
-    .squash_i     (squash),
-    .prot_i       (prot),
-    .watch_i      (watch),
-    .wrreq_o      (wrreq[NVP_WP_LSU]),
-    .wr_data_o    (wr_data[NVP_WP_LSU]),
-    .wr_gnt_i     (wr_gnt[NVP_WP_LSU]),
-    .load_done_o  (done[NVP_DP_LOAD]),
-    .store_done_o (done[NVP_DP_STORE]),
-    .tcm_req_o    (tcm_req),
-    .tcm_we_o     (tcm_we),
-    .tcm_row_o    (tcm_row),
-    .tcm_wdata_o  (tcm_wdata),
-    .tcm_gnt_i    (tcm_gnt),
-    .tcm_rvalid_i (tcm_rvalid),
-    .tcm_rdata_i  (tcm_rdata),
-    .quiet_o      (lsu_quiet),
-    .busy_o       (lsu_busy)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .opnd_valid_i(opnd_valid[NVP_FU_LSU]),
+      .opnd_grp_i  (opnd_grp[NVP_FU_LSU]),
+      .opnd_data_i (opnd_data[NVP_FU_LSU]),
+      .opnd_ready_o(opnd_ready[NVP_FU_LSU]),
+      .clear_o     (clear[NVP_CP_LSU]),
+      .horizon_i   (horizon),
+      .squash_i    (squash),
+      .prot_i      (prot),
+      .watch_i     (watch),
+      .wrreq_o     (wrreq[NVP_WP_LSU]),
+      .wr_data_o   (wr_data[NVP_WP_LSU]),
+      .wr_gnt_i    (wr_gnt[NVP_WP_LSU]),
+      .load_done_o (done[NVP_DP_LOAD]),
+      .store_done_o(done[NVP_DP_STORE]),
+      .tcm_req_o   (tcm_req),
+      .tcm_we_o    (tcm_we),
+      .tcm_row_o   (tcm_row),
+      .tcm_wdata_o (tcm_wdata),
+      .tcm_gnt_i   (tcm_gnt),
+      .tcm_rvalid_i(tcm_rvalid),
+      .tcm_rdata_i (tcm_rdata),
+      .quiet_o     (lsu_quiet),
+      .busy_o      (lsu_busy)
   );
 
   // binary32, rotator and permute units are not built yet
@@ -371,79 +371,80 @@ module nvp_top
   assign clear[NVP_CP_FMA] = '0;
 
   nvp_trap u_trap (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .dispatched_i  (dispatched),
-    .clear_i       (clear),
-    .horizon_o     (horizon),
-    .commit_o      (commit),
-    .squash_o      (squash),
-    .irq_req_i     (irq_req_i),
-    .halt_req_i    (halt_req),
-    .resume_req_i  (resume_req),
-    .abort_req_i   (abort_req),
-    .trapped_o     (trapped),
-    .halted_o      (halted),
-    .trap_event_o  (trap_event),
-    .halt_event_o  (halt_event),
-    .trap_cause_o  (trap_cause),
-    .trap_pos_o    (trap_pos),
-    .trap_scalar_o (trap_scalar),
-    .busy_o        (trap_busy)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .dispatched_i (dispatched),
+      .clear_i      (clear),
+      .horizon_o    (horizon),
+      .commit_o     (commit),
+      .squash_o     (squash),
+      .irq_req_i    (irq_req_i),
+      .halt_req_i   (halt_req),
+      .resume_req_i (resume_req),
+      .abort_req_i  (abort_req),
+      .trapped_o    (trapped),
+      .halted_o     (halted),
+      .trap_event_o (trap_event),
+      .halt_event_o (halt_event),
+      .trap_cause_o (trap_cause),
+      .trap_pos_o   (trap_pos),
+      .trap_scalar_o(trap_scalar),
+      .busy_o       (trap_busy)
   );
 
   nvp_tcm u_tcm (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .core_req_i      (tcm_req),
-    .core_we_i       (tcm_we),
-    .core_row_i      (tcm_row),
-    .core_wdata_i    (tcm_wdata),
-    .core_gnt_o      (tcm_gnt),
-    .core_rvalid_o   (tcm_rvalid),
-    .core_rdata_o    (tcm_rdata),
-    .s_axi_awid_i    (s_axi_awid_i),
-    .s_axi_awaddr_i  (s_axi_awaddr_i),
-    .s_axi_awlen_i   (s_axi_awlen_i),
-    .s_axi_awsize_i  (s_axi_awsize_i),
-    .s_axi_awburst_i (s_axi_awburst_i),
-    .s_axi_awlock_i  (s_axi_awlock_i),
-    .s_axi_awcache_i (s_axi_awcache_i),
-    .s_axi_awprot_i  (s_axi_awprot_i),
-    .s_axi_awqos_i   (s_axi_awqos_i),
-    .s_axi_awvalid_i (s_axi_awvalid_i),
-    .s_axi_awready_o (s_axi_awready_o),
-    .s_axi_wdata_i   (s_axi_wdata_i),
-    .s_axi_wstrb_i   (s_axi_wstrb_i),
-    .s_axi_wlast_i   (s_axi_wlast_i),
-    .s_axi_wvalid_i  (s_axi_wvalid_i),
-    .s_axi_wready_o  (s_axi_wready_o),
-    .s_axi_bid_o     (s_axi_bid_o),
-    .s_axi_bresp_o   (s_axi_bresp_o),
-    .s_axi_bvalid_o  (s_axi_bvalid_o),
-    .s_axi_bready_i  (s_axi_bready_i),
-    .s_axi_arid_i    (s_axi_arid_i),
-    .s_axi_araddr_i  (s_axi_araddr_i),
-    .s_axi_arlen_i   (s_axi_arlen_i),
-    .s_axi_arsize_i  (s_axi_arsize_i),
-    .s_axi_arburst_i (s_axi_arburst_i),
-    .s_axi_arlock_i  (s_axi_arlock_i),
-    .s_axi_arcache_i (s_axi_arcache_i),
-    .s_axi_arprot_i  (s_axi_arprot_i),
-    .s_axi_arqos_i   (s_axi_arqos_i),
-    .s_axi_arvalid_i (s_axi_arvalid_i),
-    .s_axi_arready_o (s_axi_arready_o),
-    .s_axi_rid_o     (s_axi_rid_o),
-    .s_axi_rdata_o   (s_axi_rdata_o),
-    .s_axi_rresp_o   (s_axi_rresp_o),
-    .s_axi_rlast_o   (s_axi_rlast_o),
-    .s_axi_rvalid_o  (s_axi_rvalid_o),
-    .s_axi_rready_i  (s_axi_rready_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .core_req_i     (tcm_req),
+      .core_we_i      (tcm_we),
+      .core_row_i     (tcm_row),
+      .core_wdata_i   (tcm_wdata),
+      .core_gnt_o     (tcm_gnt),
+      .core_rvalid_o  (tcm_rvalid),
+      .core_rdata_o   (tcm_rdata),
+      .s_axi_awid_i   (s_axi_awid_i),
+      .s_axi_awaddr_i (s_axi_awaddr_i),
+      .s_axi_awlen_i  (s_axi_awlen_i),
+      .s_axi_awsize_i (s_axi_awsize_i),
+      .s_axi_awburst_i(s_axi_awburst_i),
+      .s_axi_awlock_i (s_axi_awlock_i),
+      .s_axi_awcache_i(s_axi_awcache_i),
+      .s_axi_awprot_i (s_axi_awprot_i),
+      .s_axi_awqos_i  (s_axi_awqos_i),
+      .s_axi_awvalid_i(s_axi_awvalid_i),
+      .s_axi_awready_o(s_axi_awready_o),
+      .s_axi_wdata_i  (s_axi_wdata_i),
+      .s_axi_wstrb_i  (s_axi_wstrb_i),
+      .s_axi_wlast_i  (s_axi_wlast_i),
+      .s_axi_wvalid_i (s_axi_wvalid_i),
+      .s_axi_wready_o (s_axi_wready_o),
+      .s_axi_bid_o    (s_axi_bid_o),
+      .s_axi_bresp_o  (s_axi_bresp_o),
+      .s_axi_bvalid_o (s_axi_bvalid_o),
+      .s_axi_bready_i (s_axi_bready_i),
+      .s_axi_arid_i   (s_axi_arid_i),
+      .s_axi_araddr_i (s_axi_araddr_i),
+      .s_axi_arlen_i  (s_axi_arlen_i),
+      .s_axi_arsize_i (s_axi_arsize_i),
+      .s_axi_arburst_i(s_axi_arburst_i),
+      .s_axi_arlock_i (s_axi_arlock_i),
+      .s_axi_arcache_i(s_axi_arcache_i),
+      .s_axi_arprot_i (s_axi_arprot_i),
+      .s_axi_arqos_i  (s_axi_arqos_i),
+      .s_axi_arvalid_i(s_axi_arvalid_i),
+      .s_axi_arready_o(s_axi_arready_o),
+      .s_axi_rid_o    (s_axi_rid_o),
+      .s_axi_rdata_o  (s_axi_rdata_o),
+      .s_axi_rresp_o  (s_axi_rresp_o),
+      .s_axi_rlast_o  (s_axi_rlast_o),
+      .s_axi_rvalid_o (s_axi_rvalid_o),
+      .s_axi_rready_i (s_axi_rready_i)
   );
 
   `NVP_ASSERT_KNOWN(CmdReadyKnown, cmd_ready_o, clk_i, rst_n)
   `NVP_ASSERT_KNOWN(ResultValidKnown, res_valid_o, clk_i, rst_n)
   `NVP_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_n)
-  `NVP_ASSERT(ResultStable, res_valid_o && !res_ready_i |=> res_valid_o && $stable(res_data_o), clk_i, rst_n)
+  `NVP_ASSERT(ResultStable, res_valid_o && !res_ready_i |=> res_valid_o && $stable(res_data_o),
+              clk_i, rst_n)
 
 endmodule

@@ -6,19 +6,19 @@
 module nvp_trap_commit
   import nvp_pkg::*;
 #(
-  parameter int unsigned Groups = NVP_GROUPS
+    parameter int unsigned Groups = NVP_GROUPS
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  nvp_dispatched_t             dispatched_i,
-  // Cause, detail and lane feed the trap record, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  nvp_clear_t [NVP_CPORTS-1:0] clear_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output nvp_horizon_t                horizon_o,
-  output nvp_commit_t                 commit_o,
-  output logic                        busy_o
+    input  nvp_dispatched_t                  dispatched_i,
+    // Cause, detail and lane feed the trap record, which is not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  nvp_clear_t      [NVP_CPORTS-1:0] clear_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output nvp_horizon_t                     horizon_o,
+    output nvp_commit_t                      commit_o,
+    output logic                             busy_o
 );
 
   localparam int unsigned Slots = NVP_WINDOW;
@@ -49,17 +49,17 @@ module nvp_trap_commit
   for (genvar j = 0; j < Slots; j++) begin : g_slot
     assign live[j] = {1'b0, slot_t'(slot_t'(j) - head_slot)} < occupancy;
     assign uncleared[j] = live[j] && !(&cleared_q[j]);
-    assign uncleared_rotated[j] = uncleared[slot_t'(j) + head_slot];
+    assign uncleared_rotated[j] = uncleared[slot_t'(j)+head_slot];
   end
 
   // Horizon
   always_comb begin
     horizon_found = 1'b0;
-    horizon_age = '0;
+    horizon_age   = '0;
     for (int k = Slots - 1; k >= 0; k--) begin
       if (uncleared_rotated[k]) begin
         horizon_found = 1'b1;
-        horizon_age = slot_t'(k);
+        horizon_age   = slot_t'(k);
       end
     end
   end
@@ -67,8 +67,7 @@ module nvp_trap_commit
   assign horizon_slot = head_slot + horizon_age;
   assign horizon_o.valid = horizon_found;
   assign horizon_o.tag = head_q + nvp_tag_t'(horizon_age);
-  assign horizon_o.cleared = NVP_GROUPS'(cleared_q[horizon_slot]) |
-                             ~NVP_GROUPS'({Groups{1'b1}});
+  assign horizon_o.cleared = NVP_GROUPS'(cleared_q[horizon_slot]) | ~NVP_GROUPS'({Groups{1'b1}});
 
   // Commit
   assign commit = live[head_slot] && (&cleared_q[head_slot]);
@@ -112,7 +111,7 @@ module nvp_trap_commit
   logic commit_older;
   logic same_clear;
   assign commit_older = nvp_older(commit_o.tag, horizon_o.tag);
-  assign same_clear = clear_i[0].tag == clear_i[1].tag && clear_i[0].group == clear_i[1].group;
+  assign same_clear   = clear_i[0].tag == clear_i[1].tag && clear_i[0].group == clear_i[1].group;
 
   `NVP_ASSERT_KNOWN(HorizonValidKnown, horizon_o.valid)
   `NVP_ASSERT_KNOWN(CommitValidKnown, commit_o.valid)
