@@ -44,17 +44,18 @@ elab:
 	@echo "elab clean"
 
 # Unit testbenches: dv/unit/NAME/tb.f names the sources, top module tb_NAME
-$(BUILD)/unit/%/Vtb_%: dv/unit/%/tb.f $(RTL_SRC) $(wildcard dv/unit/%/*.sv dv/unit/%/*.svh dv/unit/%/*.cpp)
+.SECONDEXPANSION:
+$(BUILD)/unit/%/Vtb: dv/unit/%/tb.f $(RTL_SRC) $$(wildcard dv/unit/$$*/*.sv dv/unit/$$*/*.svh)
 	@mkdir -p $(@D)
-	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D) --top-module tb_$* -f dv/unit/$*/tb.f -o Vtb_$* > $(@D)/build.log 2>&1 \
+	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D) --top-module tb_$* -f dv/unit/$*/tb.f -o Vtb > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
-unit-%: $(BUILD)/unit/%/Vtb_%
-	@$(BUILD)/unit/$*/Vtb_$* $(RUN_FLAGS) > $(BUILD)/unit/$*/run.log 2>&1; rc=$$?; \
+unit-%: $(BUILD)/unit/%/Vtb
+	@$(BUILD)/unit/$*/Vtb $(RUN_FLAGS) > $(BUILD)/unit/$*/run.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "TEST PASSED" $(BUILD)/unit/$*/run.log; then echo "PASS unit-$*"; \
 	  else tail -5 $(BUILD)/unit/$*/run.log; echo "FAIL unit-$*"; exit 1; fi
 
-units: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/Vtb_$(t))
+units: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/Vtb)
 
 -include dv/top/top.mk
 
