@@ -20,7 +20,7 @@ test does not exist yet says so.
      - High
      - LOOP 3 {A B C D} then LOOP 8 {E F G H}: fetch fills E and F over the buffer while the first loop is still in its last iteration, so a trap at B resumes into F
      - A LOOP that opens a new outermost body waits until every buffer-fetched instruction has committed. The committed loop state includes the fill position. A squash rewinds the FIFO fetch pointer
-     - ``unit-loop`` (new outermost loop right after another, the same kernel twice); top-level directed programs ``loops_in_a_row`` and ``kernel_twice`` without a trap. The trap case is not built yet
+     - ``unit-loop`` (new outermost loop right after another, the same kernel twice); top-level directed programs ``loops_in_row_kernel_twice`` and ``kernel_twice`` without a trap. The trap case is not built yet
    * - R2
      - High
      - An enabled overflow at element 13 traps again on every resume
@@ -80,27 +80,27 @@ test does not exist yet says so.
      - High
      - A resumed binary32 MAC re-reads its scalar from v3[2] after its own group 0 overwrote it
      - The element operand is saved in the trap record once read and used again on resume
-     - Not built yet (trap taking); rule in the specification, "Traps"
+     - Not built yet (trap taking); rule in the specification, "Traps", and a planned case in the test plan
    * - 2-2
      - High
      - With VL 8, a horizon instruction that has issued all its groups gives an interrupt no trap point, so it waits for the loop to end
      - When the request is sampled, dispatch and group issue of uncleared instructions stop. A fully issued horizon instruction clears and the rule moves to the next
-     - Not built yet (interrupts); rule in the specification, "Traps"
+     - Not built yet (interrupts); rule in the specification, "Traps", and a planned case in the test plan
    * - 2-3
      - High
      - A watchpoint and an interrupt at the same element either lose or repeat the watchpoint
      - Taken flags for watchpoint and binary32 with the saved element, set when the cause traps, cleared when the element completes
-     - Not built yet (trap taking); rule in the specification, "Traps"
+     - Not built yet (trap taking); rule in the specification, "Traps", and a planned case in the test plan
    * - 2-4
      - High
      - An undefined command inside a loop body is dropped, so the next command is pulled into the body and runs 100 times
      - A rejected command, a rejected LOOP too, is queued as a NOP that keeps its place
-     - ``unit-cmdq`` (rejected command keeps its place); top-level directed program ``rejected_in_loop``
+     - ``unit-cmdq`` (rejected command keeps its place); top-level directed programs ``loop_rejected_in_body`` and ``rejected_commands``
    * - 2-5
      - High
      - A full-scale FFT input clips at the first 45-degree rotation and limits SNR to 37 dB
      - The FFT halves the data once more before the first non-trivial rotation
-     - Not built yet (rotator and FFT); rule in the specification, "Rotator instructions"
+     - Not built yet (rotator and FFT); rule in the specification, "Rotator instructions", and a planned case in the test plan
 
 
 Rows R1 to R12 come from the first review and rows 2-1 to 2-5 from the second.

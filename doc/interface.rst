@@ -66,13 +66,51 @@ Port                 Dir   Width  Meaning
 ``pslverr_o``        out   1      Error response
 ==================== ===== ====== ===============================================
 
-AXI4 slave (64-bit data, 32-bit address, 4-bit ID). All AXI4 channel signals
-are present: ``s_axi_aw*`` (id, addr, len, size, burst, lock, cache, prot, qos,
-valid, ready), ``s_axi_w*`` (data, strb, last, valid, ready), ``s_axi_b*``
-(id, resp, valid, ready), ``s_axi_ar*`` (as aw) and ``s_axi_r*`` (id, data,
-resp, last, valid, ready). The address selects a byte of the TCM, and bits 31
-to 17 must be zero. The AXI4 slave is not built in this release: its ready
-outputs are held low and its valid outputs are held low.
+AXI4 slave (AXI4 subordinate, 64-bit data, 32-bit byte address, 4-bit ID).
+Bits 31 to 17 of an address must be zero. The slave is not built in this
+release, and its ready and valid outputs are held low.
+
+==================== ===== ====== ===============================================
+Port                 Dir   Width  Meaning
+==================== ===== ====== ===============================================
+``s_axi_awid_i``     in    4      Write address ID
+``s_axi_awaddr_i``   in    32     Write byte address
+``s_axi_awlen_i``    in    8      Burst length minus one
+``s_axi_awsize_i``   in    3      Bytes per beat, log2 (0 to 3)
+``s_axi_awburst_i``  in    2      FIXED, INCR or WRAP
+``s_axi_awlock_i``   in    1      Exclusive access, answered as normal
+``s_axi_awcache_i``  in    4      Ignored
+``s_axi_awprot_i``   in    3      Ignored
+``s_axi_awqos_i``    in    4      Ignored
+``s_axi_awvalid_i``  in    1      Write address valid
+``s_axi_awready_o``  out   1      Write address ready
+``s_axi_wdata_i``    in    64     Write data
+``s_axi_wstrb_i``    in    8      Write byte strobes
+``s_axi_wlast_i``    in    1      Last beat of the burst
+``s_axi_wvalid_i``   in    1      Write data valid
+``s_axi_wready_o``   out   1      Write data ready
+``s_axi_bid_o``      out   4      Write response ID
+``s_axi_bresp_o``    out   2      OKAY or SLVERR
+``s_axi_bvalid_o``   out   1      Write response valid
+``s_axi_bready_i``   in    1      Write response ready
+``s_axi_arid_i``     in    4      Read address ID
+``s_axi_araddr_i``   in    32     Read byte address
+``s_axi_arlen_i``    in    8      Burst length minus one
+``s_axi_arsize_i``   in    3      Bytes per beat, log2 (0 to 3)
+``s_axi_arburst_i``  in    2      FIXED, INCR or WRAP
+``s_axi_arlock_i``   in    1      Exclusive access, answered as normal
+``s_axi_arcache_i``  in    4      Ignored
+``s_axi_arprot_i``   in    3      Ignored
+``s_axi_arqos_i``    in    4      Ignored
+``s_axi_arvalid_i``  in    1      Read address valid
+``s_axi_arready_o``  out   1      Read address ready
+``s_axi_rid_o``      out   4      Read data ID
+``s_axi_rdata_o``    out   64     Read data
+``s_axi_rresp_o``    out   2      OKAY or SLVERR
+``s_axi_rlast_o``    out   1      Last beat of the burst
+``s_axi_rvalid_o``   out   1      Read data valid
+``s_axi_rready_i``   in    1      Read data ready
+==================== ===== ====== ===============================================
 
 Host interrupts
 
@@ -116,8 +154,8 @@ TCM                         128 KiB, byte addressed, 32-bit words
 
 Reset values: VL 64, rounding half-even, saturation on, binary32 round to
 nearest even, flush-to-zero off, traps disabled, all address registers zero,
-no loop active, flags clear, protection regions and watchpoints disabled and
-zero. Vector registers, accumulators, the loop buffer and
+no loop active (every LOOPn field 0), FILL 0, flags clear, protection
+regions and watchpoints disabled and zero. Vector registers, accumulators, the loop buffer and
 the TCM are not reset and hold unknown values until written.
 
 Instruction encoding
@@ -280,7 +318,8 @@ Operand a is element i of VS1. Operand b is element i of VS2 (SRC 0), S0
 (SRC 1), or element ``AR.ADDR[5:0]`` of register ``VS2 + AR.ADDR[7:6]``
 (SRC 2, the register number wraps at 32). An element operand is read once, with
 the first group the instruction issues, and is the same value for every
-element. The element index may be at or above VL. With POSTMOD, S1 is then
+element. Every older instruction must have issued the element's group before
+that read, and a younger writer of the group waits until it has been read. The element index may be at or above VL. With POSTMOD, S1 is then
 added to AR.ADDR (circular with CIRC), which steps through a table of
 coefficients. Operand c is element i of VS3.
 
@@ -373,7 +412,11 @@ enough, which is how the hardware does it.
 Each group is checked as a whole before any of its data moves. An element
 fails if its address is not a multiple of 4 (alignment), lies outside the TCM
 (range), is refused by an enabled protection region, or breaks the circular
-bound. The first failing element of the group is reported. Trap taking is not
+bound, and the fault detail names the first of these in that order. A broken
+circular bound fails every element of the group. Address arithmetic wraps at
+2^32 before the range check. The first failing element of the group is
+reported, and later groups of the same instruction are neither checked nor
+reported. Trap taking is not
 built in this release (see the README), so a failing check stops the unit.
 
 Post-modify with POSTMOD adds S1 to AR.ADDR (circular with CIRC).
@@ -516,9 +559,9 @@ GETA and RET produce one 32-bit result each. A result takes a slot of the
 result FIFO when its instruction is dispatched and becomes visible on the
 result port when the instruction commits. The FIFO has the number of slots
 given in ID.SLOTS (8). A squash frees the slots of squashed instructions. The
-host must have at most that many result-producing
-commands outstanding, counted from the command transfer to the result
-transfer. When every slot is taken, dispatch waits and STATUS.RESULT_WAIT is
+host must have at most that many results outstanding, counted from the
+command transfer to the result transfer. A result-producing command in a loop
+body counts once for every iteration that has not yet returned its result. When every slot is taken, dispatch waits and STATUS.RESULT_WAIT is
 set. A host that stops reading results never blocks commit.
 
 Traps
@@ -661,7 +704,10 @@ RESULT_WAIT   Dispatch waits for a result slot
 ============= ==================================================================
 
 ERROR bits are set by decode as listed under rejected commands. IRQ_STATUS.IDLE
-is set on a rising edge of STATUS.IDLE. IRQ_STATUS.ERROR is set whenever an
+is set on a rising edge of STATUS.IDLE. Leaving reset is not such an edge. A
+sticky bit that is set in the same cycle as a write of 1 clears it stays set.
+The sticky flags are set a fixed number of cycles after the group that raises
+them writes, and that latency is not part of this specification. IRQ_STATUS.ERROR is set whenever an
 ERROR bit is set.
 
 Concurrency
@@ -690,7 +736,7 @@ Concurrency
 Limits
 ------
 
-- Result slots: at most ID.SLOTS result-producing commands outstanding.
+- Result slots: at most ID.SLOTS results outstanding.
 - Circular addressing: ``8 * |stride| <= LENGTH``, ``|post-modify| <= LENGTH``
   and the address inside the buffer.
 - Four group reads per cycle across all units.
