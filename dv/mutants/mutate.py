@@ -65,7 +65,11 @@ def apply(path, number, old, new):
     """Replace the line whose text is old, nearest to the recorded line number."""
     with open(path) as handle:
         lines = handle.readlines()
-    matches = [i for i, line in enumerate(lines) if line.strip() == old]
+    # spacing may change when a file is reformatted
+    def squeeze(text):
+        return "".join(text.split())
+
+    matches = [i for i, line in enumerate(lines) if squeeze(line) == squeeze(old)]
     if not matches:
         sys.exit(f"line gone: {path}: {old}")
     index = min(matches, key=lambda i: abs(i + 1 - number))

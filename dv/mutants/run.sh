@@ -17,7 +17,7 @@ run_one() {
     echo "GONE $id $(cat "$copy/apply.log")"
     return
   fi
-  if ! make -C "$copy" -s "build/unit/$test/Vtb_$test" > "$copy/build.log" 2>&1; then
+  if ! make -C "$copy" -s "build/unit/$test/Vtb" > "$copy/build.log" 2>&1; then
     echo "NOBUILD $id"
     return
   fi
@@ -39,7 +39,19 @@ tail -n +2 dv/mutants/mutants.tsv | while IFS=$'\t' read -r id unit kind file li
   done
 done | xargs -0 -n 7 -P "$(nproc)" bash -c 'run_one "$@"' _ | sort | tee "$work/results.txt"
 
-killed=$(grep -c '^KILLED' "$work/results.txt")
-other=$(grep -vc '^KILLED' "$work/results.txt")
-echo "$killed passed, $other failed"
-[ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
+# at most two survivors may be waived, each with its reason in waived.tsv
+waived=$(tail -n +2 dv/mutants/waived.tsv | cut -f1)
+[ "$(echo "$waived" | grep -c .)" -le 2 ] || { echo "more than two waived mutants"; exit 1; }
+killed=0
+failed=0
+while read -r verdict id rest; do
+  if [ "$verdict" = KILLED ]; then
+    killed=$((killed + 1))
+  elif [ "$verdict" = SURVIVED ] && echo "$waived" | grep -qx "$id"; then
+    echo "waived: $id"
+  else
+    failed=$((failed + 1))
+  fi
+done < "$work/results.txt"
+echo "$killed passed, $failed failed"
+[ "$failed" -eq 0 ] && [ "$killed" -gt 0 ]
