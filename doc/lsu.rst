@@ -165,6 +165,13 @@ many stores followed closely by loads of the same words. Store and load pairs
 whose word ranges share only one end word check the edges of the overlap
 compare.
 
+The testbench also tracks the work it has handed in and checks ``busy_o`` and
+``quiet_o`` every cycle: busy while any group or store is outstanding, quiet
+once everything has finished and the input has been idle for four cycles. A
+directed case holds a store in the buffer behind an older load and checks that
+a younger load with masked lanes whose words all lie above the store still
+reads the TCM during the hold, while a load that overlaps the store does not.
+
 Fault scenarios cover every detail, watchpoints, protection over a
 watchpoint in the same lane, a watchpoint in a lower lane than a protection
 fault, and faults in lanes and groups other than 0. Each ends with a check

@@ -145,6 +145,7 @@ module tb_lsu;
     longint addr[64];
     logic [7:0] cleared;
     bit done_seen;
+    bit hold_clears;
     bit expect_done;
     int fault_group;
     bit younger;
@@ -686,6 +687,18 @@ module tb_lsu;
   longint granted_store_words = 0;
   longint done_store_words = 0;
 
+  // Work handed in and not yet finished
+  int pending_loads = 0;
+  longint pending_store_words = 0;
+  int pending_stores = 0;
+  int stuck_groups = 0;
+  int settled = 0;
+  localparam int unsigned QuietDelay = 4;
+
+  // Cycle of the last core read and write of every word
+  longint last_read[Words];
+  longint last_write[Words];
+
   // Knobs of the running phase
   int gap_percent = 20;
   int hold_percent = 20;
@@ -831,11 +844,20 @@ module tb_lsu;
     cycle++;
     if (cycle > MaxCycles) $fatal(1, "watchdog: cycle limit reached");
     if (!rst_ni) begin
-      phase   = '0;
+      phase = '0;
       reads_q = '0;
-      wait_q  = 1'b0;
+      wait_q = 1'b0;
+      pending_loads = 0;
+      pending_store_words = 0;
+      pending_stores = 0;
+      stuck_groups = 0;
+      settled = 0;
     end else begin
+      bit accepted;
+      bit outstanding;
+
       // operands
+      accepted = opnd_valid && opnd_ready;
       if (opnd_valid && opnd_ready) begin
         opnd_taken = 1'b1;
         if (first_accept < 0) first_accept = cycle;
@@ -908,6 +930,7 @@ module tb_lsu;
       wrreq_q = wrreq;
       wr_data_q = wr_data;
       if (wrreq.valid && wr_gnt) begin
+        pending_loads--;
         if (m.expect_writes.size() == 0) begin
           m.fail($sformatf("unexpected write tag %0d group %0d", wrreq.tag, wrreq.group));
         end else begin
@@ -958,6 +981,7 @@ module tb_lsu;
       end
       if (store_done.valid) begin
         Instr in;
+        pending_stores--;
         in = find_instr(store_done.tag);
         if (in == null || !in.store || !in.expect_done || in.done_seen) begin
           m.fail($sformatf("unexpected store done tag %0d", store_done.tag));
@@ -980,12 +1004,21 @@ module tb_lsu;
       end
       if (tcm_rvalid != reads_q) m.fail("read data valid does not follow the read grant");
       reads_q = tcm_gnt & ~tcm_we;
-      for (int b = 0; b < Banks; b++) if (tcm_gnt[b] && tcm_we[b]) granted_store_words++;
+      for (int b = 0; b < Banks; b++) begin
+        int word;
+        word = int'(tcm_row[b]) * Banks + b;
+        if (tcm_gnt[b] && tcm_we[b]) begin
+          granted_store_words++;
+          pending_store_words--;
+          last_write[word] = cycle;
+        end
+        if (tcm_gnt[b] && !tcm_we[b]) last_read[word] = cycle;
+      end
       phase = phase + 1'b1;
 
       // horizon bookkeeping
       for (int i = 0; i < held_clears.size(); i++) begin
-        if (held_clears[i].release_cycle <= cycle) begin
+        if (held_clears[i].release_cycle <= cycle && !held_clears[i].in.hold_clears) begin
           held_clears[i].in.cleared[held_clears[i].group] = 1'b1;
           held_clears.delete(i);
           i--;
@@ -993,6 +1026,43 @@ module tb_lsu;
       end
       while (window.size() > 0 && window[0].cleared == 8'hFF && window[0].done_seen) begin
         void'(window.pop_front());
+      end
+
+      // status against the work still outstanding
+      outstanding = pending_loads > 0 || pending_store_words > 0 || pending_stores > 0 ||
+          stuck_groups > 0;
+      if (busy !== !quiet) m.fail($sformatf("busy %b with quiet %b", busy, quiet));
+      if (outstanding && (busy !== 1'b1 || quiet !== 1'b0)) begin
+        m.fail($sformatf(
+               "quiet with work outstanding (loads %0d, store words %0d, stores %0d, stuck %0d)",
+               pending_loads,
+               pending_store_words,
+               pending_stores,
+               stuck_groups
+               ));
+      end
+      settled = (outstanding || opnd_valid) ? 0 : settled + 1;
+      if (settled > QuietDelay && (busy !== 1'b0 || quiet !== 1'b1)) begin
+        m.fail("still busy after all work finished");
+      end
+
+      // Count the group taken at this edge only now, because it reaches the
+      // unit's state after the edge. A store counts as waiting for done from
+      // its last group on, since the unit may empty between its groups.
+      if (accepted) begin
+        Instr in;
+        int   g;
+        in = find_instr(opnd_grp.tag);
+        g  = int'(opnd_grp.group);
+        if (in != null) begin
+          if (in.younger) begin
+            stuck_groups++;
+          end else if (in.fault_group < 0 || g < in.fault_group) begin
+            if (!in.store) pending_loads++;
+            else pending_store_words += $countones(opnd_grp.mask);
+            if (in.store && in.expect_done && opnd_grp.last) pending_stores++;
+          end
+        end
       end
     end
   end
@@ -1147,6 +1217,101 @@ module tb_lsu;
     drain("edge overlap");
   endtask
 
+  function automatic bit read_since(Instr in, longint since);
+    for (int i = 0; i < in.vl; i++) begin
+      if (last_read[int'(in.addr[i]/4)] <= since) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit touches(Instr in, int word);
+    for (int i = 0; i < in.vl; i++) if (int'(in.addr[i] / 4) == word) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Loads with masked lanes beside an undrained store
+  task automatic masked_overlap(int trials);
+    clear_protection();
+    gap_percent   = 0;
+    hold_percent  = 0;
+    stall_percent = 0;
+    for (int n = 0; n < trials; n++) begin
+      Instr older;
+      Instr store;
+      Instr above;
+      Instr overlapping;
+      logic [31:0] x;
+      longint start;
+      x = 32'(16384 + 1024 * n);
+
+      // The older load keeps its clear back, so the horizon stays on it and
+      // the store cannot drain.
+      older = m.new_instr(1'b0, NVP_AMODE_UNIT);
+      older.vl = 8;
+      older.x = 32'h1_8000;
+      older.hold_clears = 1'b1;
+
+      store = m.new_instr(1'b1, NVP_AMODE_UNIT);
+      store.vl = 1 + int'(m.below(32));
+      store.x = x;
+
+      // At most six groups, so that every group finds a return slot while
+      // the older load holds one.
+      above = m.new_instr(1'b0, m.chance(50) ? NVP_AMODE_UNIT : NVP_AMODE_STRIDE);
+      above.vl = 1 + int'(m.below(47));
+      if (above.vl % 8 == 0) above.vl--;
+      if (above.amode == NVP_AMODE_STRIDE) above.stride = 32'(4 * (1 + m.below(4)));
+      above.x = x + 32'(4 * store.vl) + 32'(4 * m.below(4));
+
+      overlapping = m.new_instr(1'b0, NVP_AMODE_UNIT);
+      overlapping.vl = 1 + int'(m.below(8));
+      overlapping.x = x + 32'(4 * m.below(store.vl));
+
+      start = cycle;
+      dispatch(older, 1'b1);
+      dispatch(store, 1'b1);
+      dispatch(above, 1'b1);
+      dispatch(overlapping, 1'b1);
+
+      repeat (200) begin
+        if (read_since(above, start)) break;
+        @(posedge clk_i);
+      end
+      wait_cycles(20);
+
+      // load above the store
+      if (!read_since(above, start)) begin
+        m.fail($sformatf(
+               "masked overlap %0d: load at %h (VL %0d) held behind the store at %h",
+               n,
+               above.x,
+               above.vl,
+               store.x
+               ));
+      end
+      for (int i = 0; i < store.vl; i++) begin
+        if (last_write[int'(store.addr[i]/4)] > start) begin
+          m.fail($sformatf("masked overlap %0d: store drained past the horizon", n));
+          break;
+        end
+      end
+
+      // load over the store
+      for (int i = 0; i < overlapping.vl; i++) begin
+        int word;
+        word = int'(overlapping.addr[i] / 4);
+        if (!touches(above, word) && last_read[word] > start) begin
+          m.fail($sformatf(
+                 "masked overlap %0d: load read word %h before the store drained", n, 4 * word));
+          break;
+        end
+      end
+
+      older.hold_clears = 1'b0;
+      drain($sformatf("masked overlap %0d", n));
+    end
+  endtask
+
   // A clean random stream
   task automatic random_stream(int count, string where);
     for (int n = 0; n < count; n++) begin
@@ -1198,6 +1363,8 @@ module tb_lsu;
     if ($value$plusargs("seed=%d", seed)) m.rng_q = m.rng_q ^ (longint'(seed) << 17);
     $display("seed %0d", seed);
     foreach (m.last_store_seq[w]) m.last_store_seq[w] = -100;
+    foreach (last_read[w]) last_read[w] = -1;
+    foreach (last_write[w]) last_write[w] = -1;
     opnd_valid = 1'b0;
     opnd_grp = '0;
     opnd_data = '0;
@@ -1241,6 +1408,7 @@ module tb_lsu;
     hold_percent  = 30;
     stall_percent = 30;
     random_stream(200, "final phase");
+    masked_overlap(24);
 
     $display(
         "coverage: conflicts %0d, one bank %0d, repeated index %0d, wrap up %0d, wrap down %0d",
