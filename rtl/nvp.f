@@ -16,6 +16,7 @@ rtl/nvp_loop.sv
 rtl/nvp_issue_queue.sv
 rtl/nvp_issue_scoreboard.sv
 rtl/nvp_issue.sv
+rtl/nvp_age_pick.sv
 rtl/nvp_vrf_read.sv
 rtl/nvp_vrf_collect.sv
 rtl/nvp_vrf_write.sv

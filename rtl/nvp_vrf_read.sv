@@ -95,17 +95,16 @@ module nvp_vrf_read
   end
 
   // Oldest candidate per bank
-  always_comb begin
-    for (int b = 0; b < NVP_BANKS; b++) begin
-      for (int f = 0; f < NVP_FUS; f++) begin
-        win[b][f] = candidate[b][f];
-        for (int h = 0; h < NVP_FUS; h++) begin
-          if (h != f) begin
-            win[b][f] &= !candidate[b][h] || beats[f][h];
-          end
-        end
-      end
-    end
+  for (genvar b = 0; b < NVP_BANKS; b++) begin : g_pick
+    nvp_age_pick #(
+        .Requesters(NVP_FUS)
+    ) u_pick (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .candidate_i(candidate[b]),
+        .older_i    (beats),
+        .win_o      (win[b])
+    );
   end
 
   // Bank read ports

@@ -59,17 +59,16 @@ module nvp_vrf_write
   end
 
   // Oldest port per bank
-  always_comb begin
-    for (int b = 0; b < NVP_BANKS; b++) begin
-      for (int p = 0; p < NVP_WPORTS; p++) begin
-        win[b][p] = candidate[b][p];
-        for (int q = 0; q < NVP_WPORTS; q++) begin
-          if (q != p) begin
-            win[b][p] &= !candidate[b][q] || beats[p][q];
-          end
-        end
-      end
-    end
+  for (genvar b = 0; b < NVP_BANKS; b++) begin : g_pick
+    nvp_age_pick #(
+        .Requesters(NVP_WPORTS)
+    ) u_pick (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .candidate_i(candidate[b]),
+        .older_i    (beats),
+        .win_o      (win[b])
+    );
   end
 
   // Bank write ports
