@@ -117,8 +117,8 @@ not built yet.
   its input) survives and is waived. The extra read is X, so the mutant cannot
   change anything in simulation. It has not been proved equivalent with eqy.
 - Coverage, formal proofs, synthesis, timing and layout have not been run.
-  A rough single-lane estimate put the MAC's accumulate and round stages about
-  2 ns over the 15.6 ns period. It was not made by a make target.
+  A rough single-lane timing estimate, made by hand and not by a make target,
+  found the MAC's accumulate and round stages over the 15.6 ns period.
 - Verilator ``-Wall`` lints the simulation build only. The PDK's macro models
   do not lint cleanly, so the shipped build with the macros is linted by slang
   (macros as unknown modules) and elaborated by Yosys (macros as Liberty black
@@ -129,3 +129,7 @@ not built yet.
   into the buffer, and one after a squash.
 - A load that may overlap a waiting indexed store is held on a word-range
   compare, which can hold loads that do not overlap.
+- The top-level harness does not check commit tags, checks only the ERROR bit
+  of IRQ_STATUS, and sends a result-producing command past the slot count once
+  the result port has been idle for 256 cycles, because it counts results in
+  loop bodies from the program's loop structure.
