@@ -60,7 +60,7 @@ make mutants   # the mutant table (dv/mutants/mutants.tsv) against the unit test
 ```
 
 `bash .ci/run` installs what these use (numpy and scipy into `build/venv`) and
-runs lint, elab, mutants and test. The full run takes about ten minutes on
+runs lint, elab, mutants and test. The full run took 10 to 15 minutes on
 eight cores. The EDA tools (Verilator 5.052, slang, Yosys with
 read_slang) are taken from the machine.
 
