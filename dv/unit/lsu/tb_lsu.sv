@@ -516,6 +516,16 @@ module tb_lsu;
       return in;
     endfunction
 
+    // One word refused to loads and stores
+    function nvp_prot_t word_region(logic [31:0] addr);
+      return '{base: addr, limit: addr + 4, enable: 1'b1, deny_load: 1'b1, deny_store: 1'b1};
+    endfunction
+
+    // One word watched on loads and stores
+    function nvp_watch_t word_watch(logic [31:0] addr);
+      return '{addr: addr, mask: 32'hFFFF_FFFF, enable: 1'b1, on_load: 1'b1, on_store: 1'b1};
+    endfunction
+
     function Instr make_fault(fault_kind_e kind);
       Instr in;
       int   g;
@@ -586,52 +596,16 @@ module tb_lsu;
           };
         end
         FAULT_BOTH: begin
-          prot[below(
-              4
-          )] =
-          '{
-              base: in.x + in.index[target],
-              limit: in.x + in.index[target] + 4,
-              enable: 1'b1,
-              deny_load: 1'b1,
-              deny_store: 1'b1
-          };
-          watch[below(
-              2
-          )] =
-          '{
-              addr: in.x + in.index[target],
-              mask: 32'hFFFF_FFFF,
-              enable: 1'b1,
-              on_load: 1'b1,
-              on_store: 1'b1
-          };
+          prot[below(4)] = word_region(in.x + in.index[target]);
+          watch[below(2)] = word_watch(in.x + in.index[target]);
         end
         FAULT_WATCH_LOWER: begin
           int low;
           lane = 1 + int'(below(7));
           target = 8 * g + lane;
           low = 8 * g + int'(below(lane));
-          prot[below(
-              4
-          )] =
-          '{
-              base: in.x + in.index[target],
-              limit: in.x + in.index[target] + 4,
-              enable: 1'b1,
-              deny_load: 1'b1,
-              deny_store: 1'b1
-          };
-          watch[below(
-              2
-          )] =
-          '{
-              addr: in.x + in.index[low],
-              mask: 32'hFFFF_FFFF,
-              enable: 1'b1,
-              on_load: 1'b1,
-              on_store: 1'b1
-          };
+          prot[below(4)] = word_region(in.x + in.index[target]);
+          watch[below(2)] = word_watch(in.x + in.index[low]);
         end
         FAULT_CIRCULAR: begin
           in.amode = chance(50) ? NVP_AMODE_UNIT : NVP_AMODE_STRIDE;
