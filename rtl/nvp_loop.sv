@@ -258,6 +258,7 @@ module nvp_loop
 
   // Dispatch payload
   always_comb begin
+    disp_o.resume = '0;
     disp_o.uop = stage_q.uop;
     disp_o.mode = run_mode;
     disp_o.addr = run_areg.addr;

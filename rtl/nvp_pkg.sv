@@ -282,8 +282,19 @@ package nvp_pkg;
     logic                     rejected;
   } nvp_uop_t;
 
+  // Resume context of the instruction that restarts after a trap. Lanes below
+  // elem are masked, and a watchpoint or binary32 cause that has already
+  // trapped at elem is not raised there again.
+  typedef struct packed {
+    logic resumed;
+    logic [NVP_ELEM_W-1:0] elem;
+    logic suppress_fp;
+    logic suppress_watch;
+  } nvp_resume_t;
+
   // Instruction as it leaves fetch, with its run-ahead context
   typedef struct packed {
+    nvp_resume_t resume;
     nvp_uop_t uop;
     nvp_mode_t mode;
     logic [31:0] addr;
@@ -369,6 +380,16 @@ package nvp_pkg;
     logic valid;
     nvp_tag_t tag;
   } nvp_commit_t;
+
+  // Squash at a trap point. Older instructions keep every group, the trapping
+  // instruction keeps its groups below the trap group and, in that group, the
+  // lanes in keep. Everything else is dropped.
+  typedef struct packed {
+    logic valid;
+    nvp_tag_t tag;
+    logic [NVP_GROUP_W-1:0] group;
+    logic [NVP_LANES-1:0] keep;
+  } nvp_squash_t;
 
   // Loop level state
   typedef struct packed {
@@ -468,6 +489,19 @@ package nvp_pkg;
                                          logic [NVP_GROUP_W-1:0] group);
     return !horizon.valid || nvp_older(tag, horizon.tag) ||
         ((tag == horizon.tag) && horizon.cleared[group]);
+  endfunction
+
+  // Lanes of a group that survive a squash
+  function automatic logic [NVP_LANES-1:0] nvp_squash_mask(nvp_squash_t squash, nvp_tag_t tag,
+                                                         logic [NVP_GROUP_W-1:0] group,
+                                                         logic [NVP_LANES-1:0] mask);
+    if (!squash.valid || nvp_older(tag, squash.tag)) begin
+      return mask;
+    end
+    if (tag != squash.tag || group > squash.group) begin
+      return '0;
+    end
+    return (group == squash.group) ? (mask & squash.keep) : mask;
   endfunction
 
 endpackage

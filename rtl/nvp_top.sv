@@ -133,7 +133,10 @@ module nvp_top
   nvp_done_t       [      NVP_DPORTS-1:0]                                     done;
   nvp_horizon_t                                                               horizon;
   nvp_commit_t                                                                commit;
-  logic                                                                       squash;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the valid bit is read until the units squash by trap point.
+  nvp_squash_t                                                                squash;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // host control and status
   logic                                                                       halt_req;
@@ -206,7 +209,7 @@ module nvp_top
       .fetch_slot_o      (fetch_slot),
       .fetch_ready_i     (fetch_ready),
       .release_i         (release_entry),
-      .squash_i          (squash),
+      .squash_i          (squash.valid),
       .result_slot_free_o(result_slot_free),
       .result_alloc_i    (result_alloc),
       .result_push_i     (result_push),
@@ -253,7 +256,7 @@ module nvp_top
       .disp_o            (disp),
       .disp_ready_i      (disp_ready),
       .commit_i          (commit),
-      .squash_i          (squash),
+      .squash_i          (squash.valid),
       .mode_wr_valid_i   (mode_wr_valid),
       .mode_wr_i         (mode_wr),
       .mode_o            (mode),
@@ -280,7 +283,7 @@ module nvp_top
       .done_i      (done),
       .commit_i    (commit),
       .lsu_quiet_i (lsu_quiet),
-      .squash_i    (squash),
+      .squash_i    (squash.valid),
       .busy_o      (issue_busy)
   );
 
@@ -317,7 +320,7 @@ module nvp_top
       .wr_data_o   (wr_data[NVP_WP_MAC]),
       .wr_gnt_i    (wr_gnt[NVP_WP_MAC]),
       .horizon_i   (horizon),
-      .squash_i    (squash),
+      .squash_i    (squash.valid),
       .done_o      (done[NVP_DP_MAC]),
       .sat_set_o   (sat_set),
       .busy_o      (mac_busy)
@@ -334,7 +337,7 @@ module nvp_top
       .opnd_ready_o(opnd_ready[NVP_FU_LSU]),
       .clear_o     (clear[NVP_CP_LSU]),
       .horizon_i   (horizon),
-      .squash_i    (squash),
+      .squash_i    (squash.valid),
       .prot_i      (prot),
       .watch_i     (watch),
       .wrreq_o     (wrreq[NVP_WP_LSU]),

@@ -13,7 +13,7 @@ module nvp_trap
     input  nvp_clear_t      [NVP_CPORTS-1:0] clear_i,
     output nvp_horizon_t                     horizon_o,
     output nvp_commit_t                      commit_o,
-    output logic                             squash_o,
+    output nvp_squash_t                      squash_o,
 
     // host control
     input  logic        irq_req_i,
@@ -43,7 +43,7 @@ module nvp_trap
       .busy_o      (busy_o)
   );
 
-  assign squash_o = 1'b0;
+  assign squash_o = '0;
   assign trapped_o = 1'b0;
   assign halted_o = 1'b0;
   assign trap_event_o = 1'b0;
@@ -58,6 +58,6 @@ module nvp_trap
   assign unused_host_control = ^{irq_req_i, halt_req_i, resume_req_i, abort_req_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  `NVP_ASSERT(SquashHeldLow, !squash_o)
+  `NVP_ASSERT(SquashHeldLow, !squash_o.valid)
 
 endmodule
