@@ -26,6 +26,12 @@ rtl/nvp_mac_alu.sv
 rtl/nvp_mac_round.sv
 rtl/nvp_mac_lane.sv
 rtl/nvp_mac.sv
+rtl/nvp_fma_pkg.sv
+rtl/nvp_fma_unpack.sv
+rtl/nvp_fma_norm.sv
+rtl/nvp_fma_round.sv
+rtl/nvp_fma_lane.sv
+rtl/nvp_fma.sv
 rtl/nvp_lsu_agen.sv
 rtl/nvp_lsu_check.sv
 rtl/nvp_lsu_bankq.sv
