@@ -156,10 +156,12 @@ module nvp_top
   logic                                                                       loop_busy;
   logic                                                                       issue_busy;
   logic                                                                       mac_busy;
+  logic                                                                       fma_busy;
   logic                                                                       lsu_busy;
   logic                                                                       lsu_quiet;
   logic                                                                       trap_busy;
   logic                                                                       sat_set;
+  logic            [                 3:0]                                     fma_flags_set;
   logic                                                                       busy;
   logic                                                                       quiescent;
 
@@ -178,9 +180,9 @@ module nvp_top
       .rst_no(rst_n)
   );
 
-  assign busy = loop_busy || issue_busy || mac_busy || lsu_busy || trap_busy;
-  assign quiescent = lsu_quiet && !mac_busy && !issue_busy;
-  assign flags_set = {sat_set, 4'b0000};
+  assign busy = loop_busy || issue_busy || mac_busy || fma_busy || lsu_busy || trap_busy;
+  assign quiescent = lsu_quiet && !mac_busy && !fma_busy && !issue_busy;
+  assign flags_set = {sat_set, fma_flags_set};
 
   nvp_cmdq u_cmdq (
       .clk_i             (clk_i),
@@ -356,22 +358,38 @@ module nvp_top
       .busy_o      (lsu_busy)
   );
 
-  // binary32, rotator and permute units are not built yet
-  assign opnd_ready[NVP_FU_FMA] = 1'b0;
+  nvp_fma #(
+      .Lanes(Lanes)
+  ) u_fma (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .opnd_valid_i(opnd_valid[NVP_FU_FMA]),
+      .opnd_grp_i  (opnd_grp[NVP_FU_FMA]),
+      .opnd_data_i (opnd_data[NVP_FU_FMA]),
+      .opnd_elem_i (opnd_elem[NVP_FU_FMA]),
+      .opnd_ready_o(opnd_ready[NVP_FU_FMA]),
+      .wrreq_o     (wrreq[NVP_WP_FMA]),
+      .wr_data_o   (wr_data[NVP_WP_FMA]),
+      .wr_gnt_i    (wr_gnt[NVP_WP_FMA]),
+      .horizon_i   (horizon),
+      .squash_i    (squash),
+      .clear_o     (clear[NVP_CP_FMA]),
+      .done_o      (done[NVP_DP_FMA]),
+      .flags_set_o (fma_flags_set),
+      .busy_o      (fma_busy)
+  );
+
+  // rotator and permute units are not built yet
   assign opnd_ready[NVP_FU_ROT] = 1'b0;
   assign opnd_ready[NVP_FU_PERM] = 1'b0;
-  assign wrreq[NVP_WP_FMA] = '0;
   assign wrreq[NVP_WP_ROT0] = '0;
   assign wrreq[NVP_WP_ROT1] = '0;
   assign wrreq[NVP_WP_PERM] = '0;
-  assign wr_data[NVP_WP_FMA] = '0;
   assign wr_data[NVP_WP_ROT0] = '0;
   assign wr_data[NVP_WP_ROT1] = '0;
   assign wr_data[NVP_WP_PERM] = '0;
-  assign done[NVP_DP_FMA] = '0;
   assign done[NVP_DP_ROT] = '0;
   assign done[NVP_DP_PERM] = '0;
-  assign clear[NVP_CP_FMA] = '0;
 
   nvp_trap u_trap (
       .clk_i        (clk_i),
