@@ -57,6 +57,13 @@ unit-%: $(BUILD)/unit/%/Vtb
 
 units: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/Vtb)
 
+# binary32 vectors with SoftFloat results, made at test time
+$(BUILD)/unit/fma/vectors.txt: dv/unit/fma/make_vectors.py
+	@mkdir -p $(@D)
+	@$(PYTHON) $< $@.tmp && mv $@.tmp $@
+
+unit-fma: $(BUILD)/unit/fma/vectors.txt
+
 -include dv/top/top.mk
 
 # Reference model self-test
