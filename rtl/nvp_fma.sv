@@ -1,11 +1,12 @@
 // binary32 unit: fused multiply-add, add, multiply, compare, min, max and Q31 conversions
 //
-// Each accepted group moves through seven register stages (OP, UN, M1, M2,
-// AD, NM, WR) that advance independently, so a bubble closes up behind a
-// stall. Rounding happens on the way into WR, where the group waits for the
-// horizon and the register file grant. An instruction that may trap clears
-// each group as it enters WR, with a fault on its lowest lane that raises an
-// enabled overflow or invalid, and that group then waits for the trap logic.
+// Each accepted group moves through six register stages (OP, UN, M1, M2, AD,
+// NM) that advance independently, so a bubble closes up behind a stall.
+// Rounding happens on the way into WR, a queue of three entries whose head
+// waits for the horizon and the register file grant. An instruction that may
+// trap clears each group as it enters WR, with a fault on its lowest lane that
+// raises an enabled overflow or invalid. Three entries cover the two cycles a
+// clear takes to reach the horizon, so such an instruction keeps full rate.
 `include "nvp_assert.svh"
 
 module nvp_fma
@@ -58,58 +59,79 @@ module nvp_fma
     logic [NVP_VREG_W-1:0]  vd;
   } ctl_t;
 
-  localparam int unsigned Stages = 7;
+  localparam int unsigned Stages = 6;
   localparam int unsigned OP = 0;
   localparam int unsigned UN = 1;
   localparam int unsigned M1 = 2;
   localparam int unsigned M2 = 3;
   localparam int unsigned AD = 4;
   localparam int unsigned NM = 5;
-  localparam int unsigned WR = 6;
+  localparam int unsigned WrDepth = 3;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The uop carries fields of every unit, and only the binary32 ones are used.
-  nvp_uop_t                              uop;
+  nvp_uop_t                                           uop;
   /* verilator lint_on UNUSEDSIGNAL */
-  ctl_t                                  decoded;
+  ctl_t                                               decoded;
 
-  logic           [          31:0]       elem_q;
-  logic           [          31:0]       elem_value;
-  logic           [     Lanes-1:0][31:0] b_operand;
+  logic           [          31:0]                    elem_q;
+  logic           [          31:0]                    elem_value;
+  logic           [     Lanes-1:0][       31:0]       b_operand;
 
   // stage state
-  logic                                  skid_valid_q;
-  ctl_t                                  skid_q;
-  logic           [    Stages-1:0]       valid_q;
-  ctl_t           [    Stages-1:0]       ctl_q;
-  ctl_t           [    Stages-1:0]       ctl_in;
-  logic           [    Stages-1:0]       load;
-  logic           [    Stages-1:0]       leave;
-  logic           [    Stages-1:0]       keep;
-  ctl_t           [    Stages-1:0]       squashed;
-  ctl_t                                  skid_squashed;
-  ctl_t                                  decoded_squashed;
-  logic                                  wr_leave;
-  logic                                  wr_fresh_q;
-  logic                                  allowed_q;
-  logic                                  allowed_next;
-  logic                                  allowed_held;
+  logic                                               skid_valid_q;
+  ctl_t                                               skid_q;
+  logic           [    Stages-1:0]                    valid_q;
+  ctl_t           [    Stages-1:0]                    ctl_q;
+  ctl_t           [    Stages-1:0]                    ctl_in;
+  logic           [    Stages-1:0]                    load;
+  logic           [    Stages-1:0]                    leave;
+  logic                                               wr_push;
+  logic           [    Stages-1:0]                    keep;
+  ctl_t           [    Stages-1:0]                    squashed;
+  ctl_t                                               skid_squashed;
+  ctl_t                                               decoded_squashed;
+  logic                                               wr_leave;
+
+  // WR queue
+  logic           [   WrDepth-1:0]                    wr_valid_q;
+  ctl_t           [   WrDepth-1:0]                    wr_q;
+  ctl_t           [   WrDepth-1:0]                    wr_squashed;
+  ctl_t           [   WrDepth-1:0]                    wr_in;
+  ctl_t           [   WrDepth-1:0]                    wr_next;
+  logic           [   WrDepth-1:0]                    wr_tail;
+  logic           [   WrDepth-1:0]                    wr_from_next;
+  logic           [   WrDepth-1:0]                    wr_load;
+  logic           [   WrDepth-1:0]                    wr_shifted;
+  logic           [   WrDepth-1:0]                    wr_valid_d;
+  logic           [   WrDepth-1:0]                    wr_arrival;
+  logic           [   WrDepth-1:0]                    wr_survives;
+  logic           [   WrDepth-1:0]                    wr_fresh_q;
+  logic                                               allowed_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The trap check reads only the tag, group, lanes and trap enables.
+  ctl_t                                               fresh;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                               fresh_valid;
+  logic                                               fault_held_q;
+  nvp_tag_t                                           fault_tag_q;
 
   // stage enables
-  logic                                  accept;
-  logic                                  skid_load;
-  logic                                  op_free;
+  logic                                               accept;
+  logic                                               skid_load;
+  logic                                               op_free;
 
   // lane results
-  logic           [     Lanes-1:0][31:0] result;
-  nvp_fma_flags_t [     Lanes-1:0]       flags;
-  logic           [     Lanes-1:0]       excepting;
-  logic                                  fault;
-  logic           [NVP_LANE_W-1:0]       fault_lane;
-  nvp_fma_flags_t                        group_flags;
+  logic           [     Lanes-1:0][WrDepth-1:0][31:0] result;
+  nvp_fma_flags_t [     Lanes-1:0][WrDepth-1:0]       flags;
+  nvp_fma_flags_t [     Lanes-1:0]                    fresh_flags;
+  logic           [     Lanes-1:0]                    excepting;
+  logic                                               fault;
+  logic           [NVP_LANE_W-1:0]                    fault_lane;
+  nvp_fma_flags_t                                     group_flags;
 
-  logic           [           3:0]       flags_set_q;
-  nvp_done_t                             done_q;
+  logic           [           3:0]                    flags_set_q;
+  nvp_done_t                                          done_q;
 
   if (Lanes > NVP_LANES) begin : g_bad_lanes
     $error("nvp_fma: Lanes is larger than the group mask");
@@ -171,16 +193,17 @@ module nvp_fma
   end
 
   // stage moves
-  // A stage loads when the one after it is empty or moving on. WR leaves once
-  // the horizon allowed its write a cycle earlier and the grant comes, so the
-  // chain starts at wr_gnt_i and ends at the skid register.
-  assign wr_leave = valid_q[WR] && allowed_q && wr_gnt_i;
-  assign load[WR] = valid_q[NM] && (!valid_q[WR] || wr_leave);
-  for (genvar stage = UN; stage < WR; stage++) begin : g_load
+  // A stage loads when the one after it is empty or moving on. The WR head
+  // leaves once the horizon allowed its write a cycle earlier and the grant
+  // comes, so the chain starts at wr_gnt_i and ends at the skid register.
+  assign wr_leave = wr_valid_q[0] && allowed_q && wr_gnt_i;
+  assign wr_push  = valid_q[NM] && (!wr_valid_q[WrDepth-1] || wr_leave);
+  assign load[NM] = valid_q[AD] && (!valid_q[NM] || wr_push);
+  for (genvar stage = UN; stage < NM; stage++) begin : g_load
     assign load[stage] = valid_q[stage-1] && (!valid_q[stage] || load[stage+1]);
   end
   assign op_free = !valid_q[OP] || load[UN];
-  assign leave = {wr_leave, load[WR:UN]};
+  assign leave = {wr_push, load[NM:UN]};
 
   // skid register
   // A group accepted while OP cannot move waits here, and ready drops until
@@ -239,59 +262,105 @@ module nvp_fma
     end
   end
 
-  // horizon
-  // The write waits for a horizon seen one cycle earlier. That is safe because
+  // WR queue
+  // Entries fill from the head, and each takes the next entry's group while
+  // that one is valid and the rounded group from NM otherwise. A squash only
+  // ever drops the youngest groups, so the valid entries stay packed.
+  for (genvar slot = 0; slot < WrDepth; slot++) begin : g_wr_squash
+    assign wr_squashed[slot] = squash_ctl(wr_q[slot], squash_i);
+  end
+  assign wr_tail = ~wr_valid_q & {wr_valid_q[WrDepth-2:0], 1'b1};
+  assign wr_from_next = wr_valid_q >> 1;
+  assign wr_load = (wr_valid_q & {WrDepth{wr_leave}}) | (wr_tail & {WrDepth{wr_push}});
+  assign wr_shifted = wr_leave ? wr_from_next : wr_valid_q;
+  assign wr_valid_d = wr_push ? {wr_shifted[WrDepth-2:0], 1'b1} : wr_shifted;
+
+  for (genvar slot = 0; slot < WrDepth - 1; slot++) begin : g_wr_in
+    assign wr_in[slot] = wr_from_next[slot] ? wr_squashed[slot+1] : squashed[NM];
+  end
+  assign wr_in[WrDepth-1] = squashed[NM];
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < WrDepth; slot++) begin
+      wr_next[slot] = wr_load[slot] ? wr_in[slot] : wr_squashed[slot];
+      wr_survives[slot] = wr_next[slot].mask != '0;
+      wr_arrival[slot] = wr_load[slot] && wr_valid_d[slot] && !wr_from_next[slot];
+    end
+  end
+
+  // The head writes on a horizon seen one cycle earlier. That is safe because
   // the horizon never moves back over a group it has let through.
-  assign allowed_next = nvp_may_write(horizon_i, ctl_q[NM].tag, ctl_q[NM].group);
-  assign allowed_held = nvp_may_write(horizon_i, ctl_q[WR].tag, ctl_q[WR].group);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      allowed_q  <= 1'b0;
-      wr_fresh_q <= 1'b0;
+      wr_valid_q <= '0;
+      wr_q <= '0;
+      wr_fresh_q <= '0;
+      allowed_q <= 1'b0;
     end else begin
-      allowed_q  <= load[WR] ? allowed_next : (valid_q[WR] && !wr_leave && allowed_held);
-      wr_fresh_q <= load[WR];
+      wr_valid_q <= wr_valid_d & wr_survives;
+      wr_q <= wr_next;
+      wr_fresh_q <= wr_arrival & wr_survives;
+      allowed_q <= nvp_may_write(
+          horizon_i, wr_next[0].tag, wr_next[0].group
+      ) && wr_valid_d[0] && wr_survives[0];
     end
   end
 
   // lanes
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     nvp_fma_lane u_lane (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .skid_load_i(skid_load),
-        .skid_take_i(skid_valid_q),
-        .op_load_i  (load[OP]),
-        .a_i        (opnd_data_i[0][lane]),
-        .b_i        (b_operand[lane]),
-        .c_i        (opnd_data_i[2][lane]),
-        .un_load_i  (load[UN]),
-        .un_func_i  (ctl_q[OP].func),
-        .un_ftz_i   (ctl_q[OP].ftz),
-        .un_frm_i   (ctl_q[OP].frm),
-        .m1_load_i  (load[M1]),
-        .m2_load_i  (load[M2]),
-        .ad_load_i  (load[AD]),
-        .ad_frm_i   (ctl_q[M2].frm),
-        .nm_load_i  (load[NM]),
-        .wr_load_i  (load[WR]),
-        .wr_frm_i   (ctl_q[NM].frm),
-        .wr_ftz_i   (ctl_q[NM].ftz),
-        .result_o   (result[lane]),
-        .flags_o    (flags[lane])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .skid_load_i   (skid_load),
+        .skid_take_i   (skid_valid_q),
+        .op_load_i     (load[OP]),
+        .a_i           (opnd_data_i[0][lane]),
+        .b_i           (b_operand[lane]),
+        .c_i           (opnd_data_i[2][lane]),
+        .un_load_i     (load[UN]),
+        .un_func_i     (ctl_q[OP].func),
+        .un_ftz_i      (ctl_q[OP].ftz),
+        .un_frm_i      (ctl_q[OP].frm),
+        .m1_load_i     (load[M1]),
+        .m2_load_i     (load[M2]),
+        .ad_load_i     (load[AD]),
+        .ad_frm_i      (ctl_q[M2].frm),
+        .nm_load_i     (load[NM]),
+        .wr_load_i     (wr_load),
+        .wr_from_next_i(wr_from_next[WrDepth-2:0]),
+        .wr_frm_i      (ctl_q[NM].frm),
+        .wr_ftz_i      (ctl_q[NM].ftz),
+        .result_o      (result[lane]),
+        .flags_o       (flags[lane])
     );
   end
 
   // trap check
-  // The first cycle of a group in WR reports its clear. A lane faults when it
+  // A group reports its clear in its first cycle in WR. A lane faults when it
   // raises an enabled overflow or invalid, unless it is the resumed element
-  // that has already trapped once.
+  // that has already trapped once. After a fault the later groups of the same
+  // instruction report nothing, because the squash will remove them.
+  always_comb begin
+    fresh = '0;
+    fresh_valid = 1'b0;
+    fresh_flags = '0;
+    for (int unsigned slot = 0; slot < WrDepth; slot++) begin
+      if (wr_fresh_q[slot]) begin
+        fresh = wr_q[slot];
+        fresh_valid = wr_valid_q[slot];
+        for (int unsigned lane = 0; lane < Lanes; lane++) begin
+          fresh_flags[lane] = flags[lane][slot];
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      excepting[lane] = ctl_q[WR].mask[lane] && !ctl_q[WR].suppress[lane] &&
-          ((ctl_q[WR].trap_ovf && flags[lane].overflow) ||
-           (ctl_q[WR].trap_inv && flags[lane].invalid));
+      excepting[lane] = fresh.mask[lane] && !fresh.suppress[lane] &&
+          ((fresh.trap_ovf && fresh_flags[lane].overflow) ||
+           (fresh.trap_inv && fresh_flags[lane].invalid));
     end
   end
 
@@ -308,33 +377,47 @@ module nvp_fma
 
   always_comb begin
     clear_o = '0;
-    clear_o.valid = valid_q[WR] && wr_fresh_q && (ctl_q[WR].trap_ovf || ctl_q[WR].trap_inv);
-    clear_o.tag = ctl_q[WR].tag;
-    clear_o.group = ctl_q[WR].group;
+    clear_o.valid = fresh_valid && (fresh.trap_ovf || fresh.trap_inv) &&
+        !(fault_held_q && fresh.tag == fault_tag_q);
+    clear_o.tag = fresh.tag;
+    clear_o.group = fresh.group;
     clear_o.fault = fault;
     clear_o.cause = fault ? NVP_CAUSE_FP : NVP_CAUSE_NONE;
     clear_o.detail = NVP_FAULT_NONE;
     clear_o.lane = fault_lane;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_held_q <= 1'b0;
+      fault_tag_q  <= '0;
+    end else if (squash_i.valid) begin
+      fault_held_q <= 1'b0;
+    end else if (clear_o.valid && clear_o.fault) begin
+      fault_held_q <= 1'b1;
+      fault_tag_q  <= clear_o.tag;
+    end
+  end
+
   // register write
   always_comb begin
     wrreq_o = '0;
-    wrreq_o.valid = valid_q[WR] && allowed_q;
-    wrreq_o.tag = ctl_q[WR].tag;
-    wrreq_o.vreg = ctl_q[WR].vd;
-    wrreq_o.group = ctl_q[WR].group;
-    wrreq_o.mask[Lanes-1:0] = ctl_q[WR].mask;
+    wrreq_o.valid = wr_valid_q[0] && allowed_q;
+    wrreq_o.tag = wr_q[0].tag;
+    wrreq_o.vreg = wr_q[0].vd;
+    wrreq_o.group = wr_q[0].group;
+    wrreq_o.mask[Lanes-1:0] = wr_q[0].mask;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      wr_data_o[lane] = result[lane][0];
+    end
   end
-
-  assign wr_data_o = result;
 
   // done and sticky flags
   always_comb begin
     group_flags = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (ctl_q[WR].mask[lane]) begin
-        group_flags = group_flags | flags[lane];
+      if (wr_q[0].mask[lane]) begin
+        group_flags = group_flags | flags[lane][0];
       end
     end
   end
@@ -344,15 +427,16 @@ module nvp_fma
       done_q <= '0;
       flags_set_q <= '0;
     end else begin
-      done_q.valid <= wr_leave && ctl_q[WR].last;
-      done_q.tag   <= ctl_q[WR].tag;
+      done_q.valid <= wr_leave && wr_q[0].last;
+      done_q.tag   <= wr_q[0].tag;
       flags_set_q  <= wr_leave ? group_flags : '0;
     end
   end
 
   assign done_o = done_q;
   assign flags_set_o = flags_set_q;
-  assign busy_o = skid_valid_q || (|valid_q) || done_q.valid || (flags_set_q != '0);
+  assign busy_o = skid_valid_q || (|valid_q) || (|wr_valid_q) || done_q.valid ||
+                  (flags_set_q != '0);
 
   // handshakes
   `NVP_ASSERT_KNOWN(OpndValidKnown, opnd_valid_i)
@@ -371,23 +455,40 @@ module nvp_fma
   `NVP_ASSERT(SkidStable,
               (skid_valid_q && !op_free && !squash_i.valid) |=> (skid_valid_q && $stable(skid_q)))
 
+  // WR queue
+`ifndef SYNTHESIS
+  logic wr_lanes_missing;
+  always_comb begin
+    wr_lanes_missing = 1'b0;
+    for (int unsigned slot = 0; slot < WrDepth; slot++) begin
+      wr_lanes_missing = wr_lanes_missing || (wr_valid_q[slot] && wr_q[slot].mask == '0);
+    end
+  end
+`endif
+
+  `NVP_ASSERT(WrNoOverflow, !(wr_push && wr_valid_q[WrDepth-1] && !wr_leave))
+  `NVP_ASSERT(WrValidPacked, (wr_valid_q & (wr_valid_q + WrDepth'(1))) == '0)
+  `NVP_ASSERT(WrOneFresh, $onehot0(wr_fresh_q))
+  `NVP_ASSERT(WrHeadHeld,
+              (wr_valid_q[0] && !wr_leave && !squash_i.valid) |=> (wr_valid_q[0] && $stable
+              (wr_q[0])))
+
   // pipeline invariants
-  `NVP_ASSERT(ValidHasLanes, (valid_q[WR] |-> ctl_q[WR].mask != '0))
-  `NVP_ASSERT(WrHeldUntilLeave,
-              (valid_q[WR] && !wr_leave && !squash_i.valid) |=> (valid_q[WR] && $stable(ctl_q[WR])))
-  `NVP_ASSERT(ClearOnlyWhenTrapping, !clear_o.valid || ctl_q[WR].trap_ovf || ctl_q[WR].trap_inv)
-  `NVP_ASSERT(FaultOnlyEnabled, !clear_o.fault || ctl_q[WR].trap_ovf || ctl_q[WR].trap_inv)
+  `NVP_ASSERT(WrHasLanes, !wr_lanes_missing)
+  `NVP_ASSERT(ClearOnlyWhenTrapping, !clear_o.valid || fresh.trap_ovf || fresh.trap_inv)
   `NVP_ASSERT(TrapWriteAfterClear,
-              !(wrreq_o.valid && wr_fresh_q && (ctl_q[WR].trap_ovf || ctl_q[WR].trap_inv)))
+              !(wrreq_o.valid && wr_fresh_q[0] && (wr_q[0].trap_ovf || wr_q[0].trap_inv)))
   `NVP_ASSERT(SquashSparesWrite, !(wr_leave && squash_i.valid) || (nvp_squash_mask(
               squash_i, wrreq_o.tag, wrreq_o.group, wrreq_o.mask) == wrreq_o.mask))
   `NVP_ASSERT(DoneAfterLeave, !done_q.valid || $past(wr_leave))
-  `NVP_ASSERT(BusyWhileValid, !(|valid_q) || busy_o)
+  `NVP_ASSERT(BusyWhileValid, !((|valid_q) || (|wr_valid_q)) || busy_o)
 
-  `NVP_COVER(HorizonWait, valid_q[WR] && !allowed_q)
+  `NVP_COVER(HorizonWait, wr_valid_q[0] && !allowed_q)
+  `NVP_COVER(WrQueueFull, &wr_valid_q)
   `NVP_COVER(GrantStall, wrreq_o.valid && !wr_gnt_i)
   `NVP_COVER(SkidUsed, skid_load)
   `NVP_COVER(FaultCleared, clear_o.valid && clear_o.fault)
-  `NVP_COVER(SquashInFlight, squash_i.valid && (|valid_q))
+
+  `NVP_COVER(SquashInFlight, squash_i.valid && ((|valid_q) || (|wr_valid_q)))
 
 endmodule

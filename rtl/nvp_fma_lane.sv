@@ -4,15 +4,17 @@
 // four 12x12 partial products beside the addend, already shifted into the
 // sum field, and M2 holds the 48-bit product. AD adds or subtracts the two,
 // computing P - C and C - P at once so that the magnitude needs no second
-// pass. NM normalizes and WR keeps the rounded element and its flags until
-// the register file takes the group. Control and the stage enables come from
+// pass. NM normalizes, and the WR queue keeps rounded elements and their
+// flags until the register file takes the group. Control and the stage enables come from
 // nvp_fma.
 `include "nvp_assert.svh"
 
 module nvp_fma_lane
   import nvp_pkg::*;
   import nvp_fma_pkg::*;
-(
+#(
+    parameter int unsigned WrDepth = 3
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -37,12 +39,13 @@ module nvp_fma_lane
     input nvp_frm_e ad_frm_i,
     input logic     nm_load_i,
 
-    // WR stage
-    input  logic                  wr_load_i,
-    input  nvp_frm_e              wr_frm_i,
-    input  logic                  wr_ftz_i,
-    output logic           [31:0] result_o,
-    output nvp_fma_flags_t        flags_o
+    // WR queue
+    input  logic           [WrDepth-1:0]       wr_load_i,
+    input  logic           [WrDepth-2:0]       wr_from_next_i,
+    input  nvp_frm_e                           wr_frm_i,
+    input  logic                               wr_ftz_i,
+    output logic           [WrDepth-1:0][31:0] result_o,
+    output nvp_fma_flags_t [WrDepth-1:0]       flags_o
 );
 
   localparam int unsigned SigW = NVP_FMA_SIG_W;
@@ -58,68 +61,70 @@ module nvp_fma_lane
   localparam int unsigned IntLsb = 27;
 
   // OP registers
-  logic              [               31:0] a_skid_q;
-  logic              [               31:0] b_skid_q;
-  logic              [               31:0] c_skid_q;
-  logic              [               31:0] a_q;
-  logic              [               31:0] b_q;
-  logic              [               31:0] c_q;
+  logic              [               31:0]       a_skid_q;
+  logic              [               31:0]       b_skid_q;
+  logic              [               31:0]       c_skid_q;
+  logic              [               31:0]       a_q;
+  logic              [               31:0]       b_q;
+  logic              [               31:0]       c_q;
 
   // UN registers
-  nvp_fma_unpacked_t                       unpacked;
-  nvp_fma_unpacked_t                       un_q;
+  nvp_fma_unpacked_t                             unpacked;
+  nvp_fma_unpacked_t                             un_q;
 
   // M1 registers
-  logic              [          PartW-1:0] high_high_q;
-  logic              [          PartW-1:0] high_low_q;
-  logic              [          PartW-1:0] low_high_q;
-  logic              [          PartW-1:0] low_low_q;
-  logic              [         FieldW-1:0] addend_m1_q;
-  nvp_fma_carry_t                          carry_m1_q;
+  logic              [          PartW-1:0]       high_high_q;
+  logic              [          PartW-1:0]       high_low_q;
+  logic              [          PartW-1:0]       low_high_q;
+  logic              [          PartW-1:0]       low_low_q;
+  logic              [         FieldW-1:0]       addend_m1_q;
+  nvp_fma_carry_t                                carry_m1_q;
 
   // M2 registers
-  logic              [          ProdW-1:0] product_q;
-  logic              [         FieldW-1:0] addend_m2_q;
-  nvp_fma_carry_t                          carry_m2_q;
+  logic              [          ProdW-1:0]       product_q;
+  logic              [         FieldW-1:0]       addend_m2_q;
+  nvp_fma_carry_t                                carry_m2_q;
 
   // AD registers
-  logic              [         FieldW-1:0] mag_q;
-  logic                                    sign_q;
-  nvp_fma_carry_t                          carry_ad_q;
+  logic              [         FieldW-1:0]       mag_q;
+  logic                                          sign_q;
+  nvp_fma_carry_t                                carry_ad_q;
 
   // NM and WR registers
-  nvp_fma_normal_t                         normal;
-  nvp_fma_normal_t                         nm_q;
-  logic              [               31:0] rounded;
-  nvp_fma_flags_t                          rounded_flags;
-  logic              [               31:0] result_q;
-  nvp_fma_flags_t                          flags_q;
+  nvp_fma_normal_t                               normal;
+  nvp_fma_normal_t                               nm_q;
+  logic              [               31:0]       rounded;
+  nvp_fma_flags_t                                rounded_flags;
+  logic              [        WrDepth-1:0][31:0] result_in;
+  nvp_fma_flags_t    [        WrDepth-1:0]       flags_in;
+  logic              [        WrDepth-1:0][31:0] result_q;
+  nvp_fma_flags_t    [        WrDepth-1:0]       flags_q;
 
-  logic              [          HalfW-1:0] x_high;
-  logic              [          HalfW-1:0] x_low;
-  logic              [          HalfW-1:0] y_high;
-  logic              [          HalfW-1:0] y_low;
-  logic              [NVP_FMA_SHIFT_W-1:0] addend_shift;
-  logic              [    FieldW+SigW-1:0] addend_wide;
-  logic              [         FieldW-1:0] addend_field;
+  logic              [          HalfW-1:0]       x_high;
+  logic              [          HalfW-1:0]       x_low;
+  logic              [          HalfW-1:0]       y_high;
+  logic              [          HalfW-1:0]       y_low;
+  logic              [NVP_FMA_SHIFT_W-1:0]       addend_shift;
+  logic              [    FieldW+SigW-1:0]       addend_wide;
+  logic              [         FieldW-1:0]       addend_field;
 
-  logic              [          ProdW-1:0] product;
-  logic              [         FieldW-1:0] product_field;
-  logic              [           FieldW:0] sum;
-  logic              [           FieldW:0] difference_less_one;
-  logic              [           FieldW:0] difference;
-  logic                                    negative;
-  logic              [         FieldW-1:0] fused_mag;
-  logic                                    fused_sign;
+  logic              [          ProdW-1:0]       product;
+  logic              [         FieldW-1:0]       product_field;
+  logic              [           FieldW:0]       sum;
+  logic              [           FieldW:0]       difference_less_one;
+  logic              [           FieldW:0]       difference;
+  logic                                          negative;
+  logic              [         FieldW-1:0]       fused_mag;
+  logic                                          fused_sign;
 
-  logic              [               31:0] int_mag;
-  logic                                    int_guard;
-  logic                                    int_sticky;
-  logic                                    int_up;
-  logic              [               32:0] int_rounded;
+  logic              [               31:0]       int_mag;
+  logic                                          int_guard;
+  logic                                          int_sticky;
+  logic                                          int_up;
+  logic              [               32:0]       int_rounded;
 
-  logic              [         FieldW-1:0] mag;
-  logic                                    sign;
+  logic              [         FieldW-1:0]       mag;
+  logic                                          sign;
 
   // skid and OP registers
   always_ff @(posedge clk_i) begin
@@ -271,10 +276,19 @@ module nvp_fma_lane
       .flags_o (rounded_flags)
   );
 
+  for (genvar slot = 0; slot < WrDepth - 1; slot++) begin : g_wr_in
+    assign result_in[slot] = wr_from_next_i[slot] ? result_q[slot+1] : rounded;
+    assign flags_in[slot]  = wr_from_next_i[slot] ? flags_q[slot+1] : rounded_flags;
+  end
+  assign result_in[WrDepth-1] = rounded;
+  assign flags_in[WrDepth-1]  = rounded_flags;
+
   always_ff @(posedge clk_i) begin
-    if (wr_load_i) begin
-      result_q <= rounded;
-      flags_q  <= rounded_flags;
+    for (int unsigned slot = 0; slot < WrDepth; slot++) begin
+      if (wr_load_i[slot]) begin
+        result_q[slot] <= result_in[slot];
+        flags_q[slot]  <= flags_in[slot];
+      end
     end
   end
 

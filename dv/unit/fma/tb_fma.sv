@@ -207,6 +207,9 @@ module tb_fma;
   int unsigned hit_horizon_wait;
   int unsigned hit_squash_drop;
   int unsigned hit_resume;
+  bit          measure_stalls;
+  int unsigned full_rate_stalls;
+  int unsigned full_rate_groups;
 
   task automatic fail(string message);
     $display("ERROR cycle %0d: %s", cycle, message);
@@ -236,7 +239,8 @@ module tb_fma;
       flags_due = '0;
       done_due = 1'b0;
       if (wrreq.valid && !wr_gnt) hit_grant_wait++;
-      if (dut.valid_q[6] && !wrreq.valid) hit_horizon_wait++;
+      if (dut.wr_valid_q[0] && !wrreq.valid) hit_horizon_wait++;
+      if (measure_stalls && opnd_valid && !opnd_ready) full_rate_stalls++;
       if (wrreq.valid && wr_gnt) begin
         write_t exp;
         if (expect_writes.size() == 0) begin
@@ -600,6 +604,9 @@ module tb_fma;
     next_tag = '0;
     stop_offer = 1'b0;
     fault_seen = 1'b0;
+    measure_stalls = 1'b0;
+    full_rate_stalls = 0;
+    full_rate_groups = 0;
     gnt_pct = 100;
     offer_pct = 100;
     load_vectors();
@@ -635,6 +642,37 @@ module tb_fma;
     end
     drain();
 
+    // Trapping instructions that raise no enabled exception keep full rate
+    // while each group waits for its own clear to reach the horizon.
+    gnt_pct = 100;
+    offer_pct = 100;
+    measure_stalls = 1'b1;
+    for (int unsigned index = 0; index < trap_start && full_rate_groups < 400; index++) begin
+      instr_t instr;
+      bit quiet;
+      instr = instrs[index];
+      if (instr.vl != 64) continue;
+      quiet = 1'b1;
+      for (int unsigned element = 0; element < 64; element++) begin
+        if (elem_flags[instr.first + element][1:0] != 0) quiet = 1'b0;
+      end
+      if (!quiet) continue;
+      instr.trap_ovf = 1'b1;
+      instr.trap_inv = 1'b1;
+      vd = 5'(below(32));
+      tag = next_tag++;
+      expect_instr(instr, tag, vd, 0, 1'b1, -1);
+      announce(tag, 8, 1'b1);
+      offer_instr(instr, make_disp(instr, vd, 1'b1, -1), tag, 0);
+      full_rate_groups += 8;
+    end
+    measure_stalls = 1'b0;
+    drain();
+    if (full_rate_groups < 400 || full_rate_stalls != 0) begin
+      fail($sformatf("%0d stalls in %0d trapping groups at full rate", full_rate_stalls,
+                     full_rate_groups));
+    end
+
     // traps, resume and squash
     gnt_pct = 70;
     offer_pct = 100;
@@ -661,9 +699,9 @@ module tb_fma;
       fail($sformatf("grant waits %0d, horizon waits %0d, squashed writes %0d, resumes %0d",
                      hit_grant_wait, hit_horizon_wait, hit_squash_drop, hit_resume));
     end
-    $display("%0d writes, %0d elements checked in %0d cycles; %0d grant waits, %0d horizon waits, %0d squashed writes, %0d resumes",
+    $display("%0d writes, %0d elements checked in %0d cycles; %0d grant waits, %0d horizon waits, %0d squashed writes, %0d resumes, %0d trapping groups at full rate",
              writes_checked, elements_checked, cycle, hit_grant_wait, hit_horizon_wait,
-             hit_squash_drop, hit_resume);
+             hit_squash_drop, hit_resume, full_rate_groups);
     if (errors != 0 || elements_checked < 1_000_000) begin
       $fatal(1, "TEST FAILED: %0d errors, %0d elements", errors, elements_checked);
     end
