@@ -309,7 +309,9 @@ module nvp_fma
 
   // lanes
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    nvp_fma_lane u_lane (
+    nvp_fma_lane #(
+        .WrDepth(WrDepth)
+    ) u_lane (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .skid_load_i   (skid_load),

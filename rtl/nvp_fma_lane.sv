@@ -5,8 +5,7 @@
 // sum field, and M2 holds the 48-bit product. AD adds or subtracts the two,
 // computing P - C and C - P at once so that the magnitude needs no second
 // pass. NM normalizes, and the WR queue keeps rounded elements and their
-// flags until the register file takes the group. Control and the stage enables come from
-// nvp_fma.
+// flags until the register file takes the group.
 `include "nvp_assert.svh"
 
 module nvp_fma_lane
@@ -111,7 +110,7 @@ module nvp_fma_lane
   logic              [          ProdW-1:0]       product;
   logic              [         FieldW-1:0]       product_field;
   logic              [           FieldW:0]       sum;
-  logic              [           FieldW:0]       difference_less_one;
+  logic              [         FieldW-1:0]       difference_less_one;
   logic              [           FieldW:0]       difference;
   logic                                          negative;
   logic              [         FieldW-1:0]       fused_mag;
@@ -198,12 +197,12 @@ module nvp_fma_lane
   end
 
   // AD: add or subtract
-  // P + ~C is P - C - 1, and its complement is C - P, so one carry chain and
-  // its +1 twin give the magnitude whichever operand is larger.
+  // P + ~C is P - C - 1, whose complement is C - P. It is formed beside
+  // P - C, so the magnitude takes one adder delay whichever operand is larger.
   assign product_field = {(FieldW - ProdW - 1)'(0), product_q, 1'b0};
   assign sum = {1'b0, product_field} + {1'b0, addend_m2_q};
-  assign difference_less_one = {1'b0, product_field} + {1'b1, ~addend_m2_q};
-  assign difference = difference_less_one + (FieldW + 1)'(1);
+  assign difference_less_one = product_field + ~addend_m2_q;
+  assign difference = {1'b0, product_field} - {1'b0, addend_m2_q};
   assign negative = difference[FieldW];
 
   always_comb begin
@@ -211,7 +210,7 @@ module nvp_fma_lane
       fused_mag  = sum[FieldW-1:0];
       fused_sign = carry_m2_q.sign_product;
     end else if (negative) begin
-      fused_mag  = ~difference_less_one[FieldW-1:0];
+      fused_mag  = ~difference_less_one;
       fused_sign = carry_m2_q.sign_addend;
     end else begin
       fused_mag  = difference[FieldW-1:0];

@@ -26,7 +26,17 @@ module nvp_fma_norm
   localparam int unsigned SigW = NVP_FMA_SIG_W;
   // A right shift past the significand, guard and round bits leaves only sticky
   localparam int unsigned RightMax = SigW + 3;
+  // The leading-zero count works on 8-bit chunks: a count within every chunk,
+  // then the first chunk that is not zero.
+  localparam int unsigned ChunkW = 8;
+  localparam int unsigned ChunkLzcW = $clog2(ChunkW);
+  localparam int unsigned Chunks = (FieldW + ChunkW - 1) / ChunkW;
+  localparam int unsigned PaddedW = Chunks * ChunkW;
 
+  logic [PaddedW-1:0] padded;
+  logic [Chunks-1:0] chunk_zero;
+  logic [Chunks-1:0][ChunkLzcW-1:0] chunk_count;
+  logic [NVP_FMA_LZC_W-ChunkLzcW-1:0] first_chunk;
   logic [NVP_FMA_LZC_W-1:0] zeros;
   nvp_fma_exp_t zeros_wide;
   logic zero;
@@ -45,19 +55,34 @@ module nvp_fma_norm
   logic [31:0] int_value;
   nvp_fma_bypass_t int_bypass;
 
-  function automatic logic [NVP_FMA_LZC_W-1:0] leading_zeros(logic [FieldW-1:0] value);
-    logic [NVP_FMA_LZC_W-1:0] count;
-    count = NVP_FMA_LZC_W'(FieldW);
-    for (int unsigned bit_index = 0; bit_index < FieldW; bit_index++) begin
+  function automatic logic [ChunkLzcW-1:0] chunk_zeros(logic [ChunkW-1:0] value);
+    logic [ChunkLzcW-1:0] count;
+    count = '0;
+    for (int unsigned bit_index = 0; bit_index < ChunkW; bit_index++) begin
       if (value[bit_index]) begin
-        count = NVP_FMA_LZC_W'(FieldW - 1 - bit_index);
+        count = ChunkLzcW'(ChunkW - 1 - bit_index);
       end
     end
     return count;
   endfunction
 
   // leading zeros and shift amount
-  assign zeros = leading_zeros(mag_i);
+  assign padded = {mag_i, (PaddedW - FieldW)'(0)};
+  for (genvar chunk = 0; chunk < Chunks; chunk++) begin : g_chunk
+    assign chunk_zero[chunk]  = padded[PaddedW-1-chunk*ChunkW-:ChunkW] == '0;
+    assign chunk_count[chunk] = chunk_zeros(padded[PaddedW-1-chunk*ChunkW-:ChunkW]);
+  end
+
+  always_comb begin
+    first_chunk = '0;
+    for (int chunk = Chunks - 1; chunk >= 0; chunk--) begin
+      if (!chunk_zero[chunk]) begin
+        first_chunk = (NVP_FMA_LZC_W - ChunkLzcW)'(chunk);
+      end
+    end
+  end
+
+  assign zeros = (&chunk_zero) ? NVP_FMA_LZC_W'(FieldW) : {first_chunk, chunk_count[first_chunk]};
   assign zeros_wide = nvp_fma_exp_t'({1'b0, zeros});
   assign zero = mag_i == '0;
   assign normal = !carry_i.limit[NVP_FMA_EXP_W-1] && zeros_wide <= carry_i.limit;

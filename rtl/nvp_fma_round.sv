@@ -32,12 +32,12 @@ module nvp_fma_round
   logic flush;
   logic [31:0] overflow_value;
 
-  function automatic logic rounds_up(nvp_frm_e frm, logic negative, logic lsb, logic guard,
+  function automatic logic rounds_up(nvp_frm_e frm, logic sign_bit, logic lsb, logic guard,
                                      logic sticky);
     unique case (frm)
       NVP_FRM_RNE: return guard && (sticky || lsb);
-      NVP_FRM_RDN: return negative && (guard || sticky);
-      NVP_FRM_RUP: return !negative && (guard || sticky);
+      NVP_FRM_RDN: return sign_bit && (guard || sticky);
+      NVP_FRM_RUP: return !sign_bit && (guard || sticky);
       default:     return 1'b0;
     endcase
   endfunction
