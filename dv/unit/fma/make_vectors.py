@@ -271,6 +271,8 @@ def directed(out, gen):
                 (VFMA, 0x20000000, 0x9F800000, 0x00800000),
                 (VFMUL, 0x00800000, 0x3F000000, 0), (VFMUL, 0x00800000, 0x3F7FFFFF, 0),
                 (VFMUL, 0x00FFFFFF, 0x3F000000, 0), (VFMUL, 0x00800001, 0x3F7FFFFF, 0),
+                (VFMUL, 0x00800001, 0x3F7FFFFE, 0),
+                (VFMA, 0x00800001, 0x3F7FFFFE, 0x80000000),
                 (VQCVTF, 0x3F800000, 0, 0), (VQCVTF, 0xBF800000, 0, 0),
                 (VQCVTF, 0x3F7FFFFF, 0, 0), (VQCVTF, 0xBF7FFFFF, 0, 0),
                 (VQCVTF, 0x3F7FFFFF | 0, 0, 0), (VQCVTF, 0x30000000, 0, 0),

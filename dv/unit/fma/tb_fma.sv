@@ -208,6 +208,10 @@ module tb_fma;
   int unsigned hit_squash_drop;
   int unsigned hit_resume;
   bit          measure_stalls;
+  int unsigned accept_cycle[int unsigned];
+  bit          accept_trapping[int unsigned];
+  int unsigned latency_plain;
+  int unsigned latency_trapping;
   int unsigned full_rate_stalls;
   int unsigned full_rate_groups;
 
@@ -241,6 +245,11 @@ module tb_fma;
       if (wrreq.valid && !wr_gnt) hit_grant_wait++;
       if (dut.wr_valid_q[0] && !wrreq.valid) hit_horizon_wait++;
       if (measure_stalls && opnd_valid && !opnd_ready) full_rate_stalls++;
+      if (opnd_valid && opnd_ready) begin
+        accept_cycle[{opnd_grp.tag, opnd_grp.group}] = cycle;
+        accept_trapping[{opnd_grp.tag, opnd_grp.group}] = opnd_grp.disp.mode.trap_ovf ||
+                                                          opnd_grp.disp.mode.trap_inv;
+      end
       if (wrreq.valid && wr_gnt) begin
         write_t exp;
         if (expect_writes.size() == 0) begin
@@ -264,6 +273,15 @@ module tb_fma;
             end
           end
           writes_checked++;
+          if (accept_cycle.exists({wrreq.tag, wrreq.group})) begin
+            int unsigned latency;
+            latency = cycle - accept_cycle[{wrreq.tag, wrreq.group}];
+            if (accept_trapping[{wrreq.tag, wrreq.group}]) begin
+              if (latency < latency_trapping) latency_trapping = latency;
+            end else if (latency < latency_plain) begin
+              latency_plain = latency;
+            end
+          end
           if (expect_done.size() != 0 && expect_done[0] == exp.tag &&
               !(expect_writes.size() != 0 && expect_writes[0].tag == exp.tag)) begin
             done_due = 1'b1;
@@ -607,6 +625,8 @@ module tb_fma;
     measure_stalls = 1'b0;
     full_rate_stalls = 0;
     full_rate_groups = 0;
+    latency_plain = '1;
+    latency_trapping = '1;
     gnt_pct = 100;
     offer_pct = 100;
     load_vectors();
@@ -702,6 +722,11 @@ module tb_fma;
     $display("%0d writes, %0d elements checked in %0d cycles; %0d grant waits, %0d horizon waits, %0d squashed writes, %0d resumes, %0d trapping groups at full rate",
              writes_checked, elements_checked, cycle, hit_grant_wait, hit_horizon_wait,
              hit_squash_drop, hit_resume, full_rate_groups);
+    // the write latency given in the specification
+    if (latency_plain != 7 || latency_trapping != 9) begin
+      fail($sformatf("shortest write latency %0d, with traps %0d", latency_plain,
+                     latency_trapping));
+    end
     if (errors != 0 || elements_checked < 1_000_000) begin
       $fatal(1, "TEST FAILED: %0d errors, %0d elements", errors, elements_checked);
     end
