@@ -40,7 +40,8 @@ nvp_vrf      Four banks per lane, age-ordered read and write arbiters, operand
              collection per unit
 nvp_mac      Q31 and Q15-pair multiply-accumulate with 80-bit accumulators,
              fixed-point arithmetic and logic
-nvp_fma      binary32 fused multiply-add (not built yet)
+nvp_fma      binary32 fused multiply-add, add, multiply, compares, min, max
+             and Q31 conversions
 nvp_cordic   Four pipelined rotators (not built yet)
 nvp_perm     Slides, reductions, interleave, butterfly exchange (not built yet)
 nvp_lsu      Address generation, whole-group checks, bank queues, store buffer

@@ -29,6 +29,11 @@ unit-vrf            Every operand against a register file model, age order of
 unit-mac            Every fixed-point function in both formats, every rounding
                     and saturation choice, readout shifts, accumulator mapping,
                     write-grant and horizon stalls
+unit-fma            Every binary32 function under every rounding mode with and
+                    without flush-to-zero against SoftFloat: special values,
+                    over a million random elements, write-grant and horizon
+                    stalls, full rate with traps enabled, fault clears,
+                    squash, resume suppression and reset in mid-traffic
 unit-lsu            Bank conflicts, one-bank strides, repeated indexed
                     addresses, circular wrap inside a group, store then load,
                     every check with its first failing lane, the AXI slot
@@ -47,8 +52,7 @@ model-test          The reference model against hand-worked values
 Planned cases for parts not built yet
 -------------------------------------
 
-These cases wait for trap taking, interrupts, the binary32 unit, the rotator
-and the FFT kernel. Each is written down here so that the first test of that
+These cases wait for trap taking, interrupts, the rotator and the FFT kernel. Each is written down here so that the first test of that
 part includes it.
 
 .. list-table::

@@ -59,9 +59,9 @@ make test      # unit and top-level tests; closes with "N passed, N failed"
 make mutants   # the mutant table (dv/mutants/mutants.tsv) against the unit tests
 ```
 
-`bash .ci/run` installs what these use (numpy and scipy into `build/venv`) and
-runs lint, elab, mutants and test. The full run took 10 to 15 minutes on
-eight cores. The EDA tools (Verilator 5.052, slang, Yosys with
+`bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
+`build/venv`) and runs lint, elab, mutants and test. The full run took 10 to
+15 minutes on eight cores. The EDA tools (Verilator 5.052, slang, Yosys with
 read_slang) are taken from the machine.
 
 ## Features that work
@@ -81,6 +81,9 @@ read_slang) are taken from the machine.
   behind the horizon (nvp_trap, commit side).
 - Q31 and Q15-pair multiply-accumulate with 80-bit accumulators, fixed-point
   arithmetic, all four rounding modes and saturation (nvp_mac).
+- binary32 fused multiply-add, add, multiply, compares, min, max and Q31
+  conversions in all four rounding modes, with flush-to-zero, the sticky flags
+  and the trap clears (nvp_fma).
 - Unit-stride, strided, circular and indexed loads and stores with whole-group
   checks, per-bank queues, store buffer and the 16-bank TCM with its AXI slot
   (nvp_lsu, nvp_tcm).
@@ -101,8 +104,12 @@ read_slang) are taken from the machine.
 Each line is a test that fails, a target that is missed, or a feature that is
 not built yet.
 
-- nvp_fma, nvp_cordic and nvp_perm are not built. Their instructions decode,
-  but dispatching one stops the unit.
+- nvp_cordic and nvp_perm are not built. Their instructions decode, but
+  dispatching one stops the unit.
+- The reference model has no binary32 instructions yet, so the top-level tests
+  do not run them. nvp_fma is checked by its unit test only. An enabled
+  binary32 overflow or invalid stops the unit at the faulting group, because
+  trap taking is not built.
 - Trap taking, resume, host interrupts (``irq_req_i`` is ignored), debug halt
   and ABORT are not built. A protection fault or watchpoint hit stops the unit
   at the faulting load or store instead of trapping.
