@@ -85,24 +85,25 @@ exponents down to -149, so the 48-bit product always has its leading one in
 bit 47 or 46. z is not normalized.
 
 The sum field is 75 bits wide. The product sits at bits 48:1, and the addend
-starts at bits 74:51 and is shifted right by ``ex + ey - ez + 27``, which
-lines it up with the product. Bits that fall below bit 0 are ORed into bit 0
-as a sticky bit. Two cases need care:
+starts at bits 74:51 and is shifted right by ``ex + ey - ez + 27`` (unbiased
+exponents), which lines it up with the product. Bit 0 is left free for the
+sticky bit, the OR of every addend bit shifted below the product's last bit.
+Two cases need care:
 
-- A shift above 75 leaves only the sticky bit of the addend. Because the
-  product is normalized, the result then needs at most one bit of
-  normalization, and a sticky bit below the product's last bit rounds the same
-  way as the true addend.
+- A shift above 50 pushes addend bits below the product, and they survive
+  only in the sticky bit. Because the product is normalized, the result then
+  needs at most one bit of normalization, so the sticky bit rounds the same
+  way as the true bits would.
 - A negative shift means the addend is so much larger that the product lies
   entirely below its guard bit. The addend stays at the top and the product
-  stays at bits 48:1. Its value is wrong but it sits in the same open interval
-  below the guard bit as the true product, so the rounding is the same. The
-  same holds when the product is zero.
+  stays at bits 48:1. Its value is then wrong, but it lies in the same open
+  interval below the guard bit as the true product, so the rounding is the
+  same. A zero product also leaves the addend at the top.
 
 AD computes ``P + C`` for an effective addition. For a subtraction it forms
-``P + ~C``, which is ``P - C - 1``, and the same sum plus one. When ``P - C``
-is negative the magnitude is the complement of the first sum (``C - P``),
-otherwise the second sum, so both orders take one adder delay. The field is
+``P - C`` and, beside it, ``P + ~C``, which is ``P - C - 1``. When ``P - C``
+is negative the magnitude is the complement of ``P + ~C`` (that is ``C - P``),
+otherwise ``P - C`` itself, so both orders take one adder delay. The field is
 wide enough that an addition never carries out of bit 74.
 
 UN also works out a limit: the largest left shift that keeps the exponent at
@@ -275,8 +276,8 @@ flush-to-zero to the inputs and results itself, and maps every NaN result to
 0x7FC00000. VFMIN and VFMAX, which SoftFloat does not provide, are built from
 its quiet compare with the NaN and zero rules above. Without softfloatpy the
 script fails and so does the test. The testbench ``dv/unit/fma/tb_fma.sv``
-uses nvp_trap_commit for the horizon, and its second clear port stands in for
-the trap logic.
+uses nvp_trap_commit for the horizon, and the clear port that nvp_lsu uses in
+nvp_top stands in for the trap logic.
 
 ==================== ===========================================================
 Phase                Contents
@@ -291,9 +292,9 @@ Directed             Every function under every rounding mode (from RND or
                      the tininess boundary and the clamp edges of VQCVTF
 Random               Over one million elements on a fixed seed, biased to
                      biased exponents near 0, 22 to 26, 100, 126 to 128, 150
-                     to 159, 200 and 252 to 255, with addends set up for cancellation, products below
-                     the subnormal range and all three operand sources. One
-                     reset is taken in mid-stream
+                     to 159, 200 and 252 to 255, with addends set up for
+                     cancellation, products below the subnormal range and all
+                     three operand sources. One reset is taken in mid-stream
 Full rate            400 groups of trapping instructions that raise nothing.
                      The test fails if ``opnd_ready_o`` ever drops
 Traps                60 instructions with traps enabled, each between an older
@@ -309,13 +310,20 @@ and each lane's element, ``flags_set_o`` with the OR of the expected flags of
 the written lanes, and ``done_o`` with the instruction order. Grants are
 withheld at random in stretches, and operands arrive with gaps. The run fails
 when a function, rounding mode and FTZ combination is never run, when there
-are no grant waits, horizon waits, squashed writes or resumes, or when fewer
-than one million elements are checked.
+are no grant waits, horizon waits, squashed writes or resumes, when fewer than
+one million elements are checked, or when the shortest write latency differs
+from the seven and nine cycles given above.
 
-As a check of the testbench, one-line faults were put into copies of the RTL
-and run against this test: tininess without the one-short case, the alignment
-sticky taken from one bit only, the squash ignored, and a WR queue of two
-entries. All four were caught.
+As a check of the testbench, twelve one-line faults were put into copies of
+the RTL and run against this test: tininess without the one-short case, the
+alignment sticky taken from one bit, the squash ignored, a WR queue of two
+entries, resume suppression ignored, the fault lane taken from the top, no
+flush of subnormal results, the wrong sign of an exact zero under RDN, the
+element operand not kept, flags reported without a write, and infinity times
+zero taken in one order only. These eleven were caught. The twelfth, which
+drops the clamp of the right shift in NM, passes. It cannot be seen, because a
+right shift past 27 places only happens when the addend is zero and the
+product lies entirely below field bit 49.
 
 Limitations
 -----------
