@@ -57,12 +57,16 @@ unit-%: $(BUILD)/unit/%/Vtb
 
 units: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/Vtb)
 
-# binary32 vectors with SoftFloat results, made at test time
-$(BUILD)/unit/fma/vectors.txt: dv/unit/fma/make_vectors.py
-	@mkdir -p $(@D)
-	@$(PYTHON) $< $@.tmp && mv $@.tmp $@
+# binary32 vectors with SoftFloat results, made again on every run so that a
+# missing softfloatpy fails the test instead of leaving old vectors in use
+.PHONY: fma-vectors
+fma-vectors:
+	@mkdir -p $(BUILD)/unit/fma
+	@rm -f $(BUILD)/unit/fma/vectors.txt
+	@$(PYTHON) dv/unit/fma/make_vectors.py $(BUILD)/unit/fma/vectors.txt.tmp \
+	  && mv $(BUILD)/unit/fma/vectors.txt.tmp $(BUILD)/unit/fma/vectors.txt
 
-unit-fma: $(BUILD)/unit/fma/vectors.txt
+unit-fma: fma-vectors
 
 -include dv/top/top.mk
 
