@@ -207,6 +207,8 @@ module tb_fma;
   int unsigned hit_horizon_wait;
   int unsigned hit_squash_drop;
   int unsigned hit_resume;
+  int unsigned hit_squash_skid;
+  int unsigned hit_squash_full;
   bit          measure_stalls;
   int unsigned accept_cycle[int unsigned];
   bit          accept_trapping[int unsigned];
@@ -245,6 +247,8 @@ module tb_fma;
       if (wrreq.valid && !wr_gnt) hit_grant_wait++;
       if (dut.wr_valid_q[0] && !wrreq.valid) hit_horizon_wait++;
       if (measure_stalls && opnd_valid && !opnd_ready) full_rate_stalls++;
+      if (squash.valid && dut.skid_valid_q) hit_squash_skid++;
+      if (squash.valid && (&dut.wr_valid_q) && (&dut.valid_q)) hit_squash_full++;
       if (opnd_valid && opnd_ready) begin
         accept_cycle[{opnd_grp.tag, opnd_grp.group}] = cycle;
         accept_trapping[{opnd_grp.tag, opnd_grp.group}] = opnd_grp.disp.mode.trap_ovf ||
@@ -715,9 +719,10 @@ module tb_fma;
       end
     end
     if (hit_grant_wait == 0 || hit_horizon_wait == 0 || hit_squash_drop == 0 ||
-        hit_resume == 0) begin
-      fail($sformatf("grant waits %0d, horizon waits %0d, squashed writes %0d, resumes %0d",
-                     hit_grant_wait, hit_horizon_wait, hit_squash_drop, hit_resume));
+        hit_resume == 0 || hit_squash_skid == 0 || hit_squash_full == 0) begin
+      fail($sformatf("grant waits %0d, horizon waits %0d, squashed writes %0d, resumes %0d, squashes with the skid register full %0d, with every stage full %0d",
+                     hit_grant_wait, hit_horizon_wait, hit_squash_drop, hit_resume,
+                     hit_squash_skid, hit_squash_full));
     end
     $display("%0d writes, %0d elements checked in %0d cycles; %0d grant waits, %0d horizon waits, %0d squashed writes, %0d resumes, %0d trapping groups at full rate",
              writes_checked, elements_checked, cycle, hit_grant_wait, hit_horizon_wait,
