@@ -311,9 +311,9 @@ the written lanes, and ``done_o`` with the instruction order. Grants are
 withheld at random in stretches, and operands arrive with gaps. The run fails
 when a function, rounding mode and FTZ combination is never run, when there
 are no grant waits, horizon waits, squashed writes or resumes, when no squash
-meets a full skid register and a full pipeline, when fewer than
-one million elements are checked, or when the shortest write latency differs
-from the seven and nine cycles given above.
+meets a full skid register and a full pipeline, when fewer than one million
+elements are checked, or when the shortest write latency differs from the
+seven and nine cycles given above.
 
 As a check of the testbench, twelve one-line faults were put into copies of
 the RTL and run against this test: tininess without the one-short case, the

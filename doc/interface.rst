@@ -467,9 +467,9 @@ With MODE.TRAP_OVF (or TRAP_INV) set, an element that raises overflow (or
 invalid) traps instead of writing. The instruction then clears group by group
 at its rounding stage, so younger instructions wait for it at the horizon.
 
-The unit takes one element group per cycle. When nothing stalls, a group
-writes its register seven cycles after the unit accepts its operands, and nine
-cycles after with TRAP_OVF or TRAP_INV set, because each group must clear
+The unit takes one element group per cycle. When nothing stalls, a group asks
+for its register write seven cycles after the unit accepts its operands, and
+nine cycles after with TRAP_OVF or TRAP_INV set, because each group must clear
 before it writes.
 
 Rotator instructions (UNIT 3)
