@@ -18,7 +18,7 @@ UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 # Tests that fail today, each listed with its reason in the README's known issues
 KNOWN_FAILURES := $(strip $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1))
 
-.PHONY: all lint elab test units model-test fir-accuracy mutants clean
+.PHONY: all lint elab test units model-test fir-accuracy biquad-accuracy mutants clean
 all: lint elab test
 
 # Lint: Verilator -Wall on the simulation build, slang on it and on the
@@ -60,7 +60,8 @@ units: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/Vtb)
 -include dv/top/top.mk
 
 # Reference model self-test
-MODEL_SRC := dv/model/nvp_model.cpp dv/programs/programs.cpp dv/programs/random_program.cpp
+MODEL_SRC := dv/model/nvp_model.cpp dv/programs/programs.cpp dv/programs/random_program.cpp \
+  dv/programs/biquad.cpp
 $(BUILD)/model/test_model: $(MODEL_SRC) dv/model/test_model.cpp $(wildcard dv/model/*.h dv/programs/*.h)
 	@mkdir -p $(@D)
 	g++ -O2 -std=c++17 -Idv/model -Idv/programs $(MODEL_SRC) dv/model/test_model.cpp -o $@
@@ -76,6 +77,12 @@ fir-accuracy:
 	  cat $(TOP_BUILD)/fir_accuracy.log; \
 	  if [ $$rc -eq 0 ]; then echo "PASS fir-accuracy"; else echo "FAIL fir-accuracy"; exit 1; fi
 
+# Accuracy of the design's biquad output (written by the top-level biquad case)
+biquad-accuracy:
+	@$(PYTHON) dv/programs/biquad_accuracy.py $(TOP_BUILD) > $(TOP_BUILD)/biquad_accuracy.log 2>&1; rc=$$?; \
+	  cat $(TOP_BUILD)/biquad_accuracy.log; \
+	  if [ $$rc -eq 0 ]; then echo "PASS biquad-accuracy"; else echo "FAIL biquad-accuracy"; exit 1; fi
+
 # All tests; prints one PASS or FAIL line per test and a closing count
 test:
 	@mkdir -p $(BUILD)
@@ -87,7 +94,9 @@ test:
 	  grep -E '^(PASS|FAIL) ' $(BUILD)/test-top.log >> $(BUILD)/test-results.txt; \
 	  if [ $$rc -ne 0 ] && ! grep -q '^FAIL ' $(BUILD)/test-top.log; then echo "FAIL test-top (did not run)" >> $(BUILD)/test-results.txt; fi; \
 	  $(MAKE) --no-print-directory -s fir-accuracy 2>&1 | grep -E '^(PASS|FAIL) ' >> $(BUILD)/test-results.txt \
-	    || echo "FAIL fir-accuracy" >> $(BUILD)/test-results.txt; fi; \
+	    || echo "FAIL fir-accuracy" >> $(BUILD)/test-results.txt; \
+	  $(MAKE) --no-print-directory -s biquad-accuracy 2>&1 | grep -E '^(PASS|FAIL) ' >> $(BUILD)/test-results.txt \
+	    || echo "FAIL biquad-accuracy" >> $(BUILD)/test-results.txt; fi; \
 	$(MAKE) --no-print-directory -s model-test 2>&1 | grep -E '^(PASS|FAIL) ' >> $(BUILD)/test-results.txt \
 	  || echo "FAIL model-test" >> $(BUILD)/test-results.txt; \
 	known=" $(KNOWN_FAILURES) "; pass=0; fail=0; xfail=0; \

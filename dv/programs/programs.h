@@ -53,6 +53,30 @@ inline uint32_t fir_output_word(int sample, int channel) {
   return kFirOutputBase / 4 + sample * kFirChannels + channel;
 }
 
+// Q31 biquad cascade, eight DF2T sections on one 64-sample block of 64 channels, in place
+struct BiquadData {
+  std::vector<int32_t> coefficients;  // [(section * 5 + k) * 64 + channel], b0 b1 b2 a1 a2
+  std::vector<int32_t> state;         // [(section * 2 + k) * 64 + channel], s1 s2
+  std::vector<int32_t> input;         // [sample * 64 + channel]
+};
+
+constexpr int kBiquadSections = 8;
+constexpr int kBiquadSamples = 64;
+constexpr int kBiquadChannels = 64;
+constexpr uint32_t kBiquadCoefficientBase = 0x00000;  // 40 vectors
+constexpr uint32_t kBiquadStateBase = 0x04000;        // 16 vectors
+constexpr uint32_t kBiquadBlockBase = 0x08000;        // 64 vectors, with one vector either side
+
+BiquadData biquad_data(uint32_t seed);
+Program biquad_q31(const BiquadData& data);
+// Writes biquad_sections.txt, biquad_states.txt, biquad_input.txt and biquad_output.txt for
+// biquad_accuracy.py
+void write_biquad_files(const std::string& folder, const BiquadData& data,
+                        const std::function<uint32_t(uint32_t)>& read_word);
+inline uint32_t biquad_output_word(int sample, int channel) {
+  return kBiquadBlockBase / 4 + sample * kBiquadChannels + channel;
+}
+
 // Directed programs, in this order
 constexpr const char* kDirectedPrograms[] = {
     "loops_two_levels",

@@ -3,7 +3,7 @@
 TOP_BUILD := $(BUILD)/top
 TOP_BIN := $(TOP_BUILD)/Vtb_top
 
-TOP_TESTS := fir \
+TOP_TESTS := fir biquad \
   loops_two_levels loops_three_levels loop_counts loop_body_64 circular_in_group \
   postmod_commit rounding_q31 rounding_q15 mac_functions_q31 mac_functions_q15 \
   chain_load_mac chain_load_mac_vl20 loops_in_row_kernel_twice rejected_commands \
@@ -18,7 +18,7 @@ TOP_EXTRA := file random
 
 TOP_SV := dv/top/top.vlt dv/top/tb_top.sv
 TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/model/nvp_model.cpp \
-  dv/programs/programs.cpp dv/programs/random_program.cpp
+  dv/programs/programs.cpp dv/programs/random_program.cpp dv/programs/biquad.cpp
 TOP_INCLUDES := -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/programs
 TOP_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --build-jobs 4 \

@@ -27,6 +27,7 @@ constexpr int kRandomItems = 300;
 constexpr uint32_t kRandomSeeds = 6;
 constexpr uint64_t kCycleBound = 3'000'000;
 constexpr double kFirTarget = 0.90;
+constexpr double kBiquadTarget = 0.85;
 
 struct Options {
   std::string test;
@@ -58,6 +59,28 @@ bool run_program(TopBench& bench, const nvp::Program& program, const Traffic& tr
   return bench.run(kCycleBound);
 }
 
+// Appends the kernel's MAC utilization to the results file. A missed target is
+// reported there and does not fail the case.
+void report_utilization(TopBench& bench, const Options& options, const char* kernel,
+                        double target) {
+  const MacWindow& window = bench.mac_window();
+  const double utilization = window.utilization();
+  char line[256];
+  std::snprintf(line, sizeof line,
+                "%s Q31 MAC utilization %.1f%% (%llu MAC cycles in %llu, first to last MAC "
+                "group, testbench measurement), target %.0f%% %s\n",
+                kernel, 100.0 * utilization, static_cast<unsigned long long>(window.busy),
+                static_cast<unsigned long long>(window.busy ? window.last - window.first + 1 : 0),
+                100.0 * target, utilization >= target ? "met" : "missed");
+  std::fputs(line, stdout);
+  if (FILE* file = std::fopen(options.results.c_str(), "a")) {
+    std::fputs(line, file);
+    std::fclose(file);
+  } else {
+    bench.fail("cannot write " + options.results);
+  }
+}
+
 bool fir(TopBench& bench, const Options& options) {
   start(bench);
   const nvp::FirData data = nvp::fir_data(options.seed);
@@ -77,22 +100,20 @@ bool fir(TopBench& bench, const Options& options) {
   nvp::write_fir_files(folder.empty() ? "." : folder, data,
                        [&bench](uint32_t word) { return bench.tcm_read(word); });
 
-  const MacWindow& window = bench.mac_window();
-  const double utilization = window.utilization();
-  char line[256];
-  std::snprintf(line, sizeof line,
-                "fir_q31 Q31 MAC utilization %.1f%% (%llu MAC cycles in %llu, first to last MAC "
-                "group, testbench measurement), target %.0f%% %s\n",
-                100.0 * utilization, static_cast<unsigned long long>(window.busy),
-                static_cast<unsigned long long>(window.busy ? window.last - window.first + 1 : 0),
-                100.0 * kFirTarget, utilization >= kFirTarget ? "met" : "missed");
-  std::fputs(line, stdout);
-  if (FILE* file = std::fopen(options.results.c_str(), "a")) {
-    std::fputs(line, file);
-    std::fclose(file);
-  } else {
-    bench.fail("cannot write " + options.results);
-  }
+  report_utilization(bench, options, "fir_q31", kFirTarget);
+  return passed;
+}
+
+bool biquad(TopBench& bench, const Options& options) {
+  start(bench);
+  const nvp::BiquadData data = nvp::biquad_data(options.seed);
+  bench.load(nvp::biquad_q31(data), Traffic{}, true);
+  const bool passed = bench.run(kCycleBound);
+
+  const std::string folder = options.results.substr(0, options.results.find_last_of('/') + 1);
+  nvp::write_biquad_files(folder.empty() ? "." : folder, data,
+                          [&bench](uint32_t word) { return bench.tcm_read(word); });
+  report_utilization(bench, options, "biquad_q31", kBiquadTarget);
   return passed;
 }
 
@@ -187,6 +208,7 @@ bool program_file(TopBench& bench, const Options& options) {
 std::map<std::string, Case> cases() {
   std::map<std::string, Case> all;
   all["fir"] = fir;
+  all["biquad"] = biquad;
   all["file"] = program_file;
   all["reset_mid"] = [](TopBench& bench, const Options& options) {
     const nvp::Program program = nvp::random_program(options.seed + 100, kRandomItems);
