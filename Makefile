@@ -60,13 +60,17 @@ units: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/Vtb)
 -include dv/top/top.mk
 
 # Reference model self-test
-MODEL_SRC := dv/model/nvp_model.cpp dv/programs/programs.cpp dv/programs/random_program.cpp \
-  dv/programs/biquad.cpp
-$(BUILD)/model/test_model: $(MODEL_SRC) dv/model/test_model.cpp $(wildcard dv/model/*.h dv/programs/*.h)
+MODEL_SRC := dv/model/nvp_model.cpp dv/model/nvp_model_fp.cpp dv/programs/programs.cpp \
+  dv/programs/random_program.cpp dv/programs/biquad.cpp
+MODEL_TESTS := dv/model/test_model.cpp dv/model/test_binary32.cpp
+$(BUILD)/model/test_model: $(MODEL_SRC) $(MODEL_TESTS) $(wildcard dv/model/*.h dv/programs/*.h)
 	@mkdir -p $(@D)
-	g++ -O2 -std=c++17 -Idv/model -Idv/programs $(MODEL_SRC) dv/model/test_model.cpp -o $@
+	g++ -O2 -std=c++17 -Idv/model -Idv/programs $(MODEL_SRC) $(MODEL_TESTS) -o $@
 
+# The binary32 vectors come from softfloatpy at test time, so a missing package fails the test
 model-test: $(BUILD)/model/test_model
+	@$(PYTHON) dv/model/binary32_vectors.py $(BUILD)/model/binary32_vectors.txt > $(BUILD)/model/vectors.log 2>&1 \
+	  || { tail -5 $(BUILD)/model/vectors.log; echo "FAIL model-test"; exit 1; }
 	@$< $(BUILD)/model > $(BUILD)/model/run.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "TEST PASSED" $(BUILD)/model/run.log; then echo "PASS model-test"; \
 	  else tail -5 $(BUILD)/model/run.log; echo "FAIL model-test"; exit 1; fi

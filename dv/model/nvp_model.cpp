@@ -1,6 +1,8 @@
 // Instruction-level reference model of Nyssa-VPU
 #include "nvp_model.h"
 
+#include "nvp_model_fp.h"
+
 #include <cstdio>
 #include <cstdlib>
 
@@ -179,6 +181,7 @@ struct Model::Impl {
   std::deque<uint32_t> results;
   bool stopped = false;
   uint64_t commits = 0;
+  uint32_t trap_cause = 0;
 
   // Data state
   std::array<std::array<uint32_t, kElems>, kRegs> vregs{};
@@ -192,6 +195,9 @@ struct Model::Impl {
   bool step(Committed& out);
   void run_ctrl(const Fields& f, const Command& command, int position);
   void run_mac(const Fields& f, const Command& command);
+  bool run_fma(const Fields& f, const Command& command, uint32_t first_element = 0,
+               bool suppress_first = false);
+  void raise_trap(uint32_t cause, uint32_t element);
   bool run_lsu(const Fields& f, const Command& command);
   uint32_t readout(i128 x, const Fields& f, int width, int fraction);
   uint32_t saturate(int64_t x, bool sat, int width);
@@ -223,6 +229,7 @@ void Model::Impl::reset_control() {
   results.clear();
   stopped = false;
   commits = 0;
+  trap_cause = 0;
 }
 
 // Decode checks the static loop structure as commands arrive, so a rejection never depends on
@@ -394,6 +401,46 @@ void Model::Impl::run_mac(const Fields& f, const Command& command) {
   }
 }
 
+// Lanes below the first excepting element write, as when the trap is taken. first_element and
+// suppress_first are for resume: lanes below first_element are masked, and with suppress_first
+// that element writes its default result instead of trapping again.
+bool Model::Impl::run_fma(const Fields& f, const Command& command, uint32_t first_element,
+                          bool suppress_first) {
+  uint32_t scalar = command.scalar0;
+  uint32_t next_addr = areg[f.ar].addr;
+  if (f.src == 2) {
+    const Areg& reg = areg[f.ar];
+    scalar = vregs[(f.vs2 + ((reg.addr >> 6) & 3)) & 31][reg.addr & 63];
+    if (f.postmod) next_addr = post_modify(reg, command.scalar1, f.circ);
+  }
+
+  const uint32_t rounding = f.rnd_en ? f.rnd : (mode >> 10) & 3;
+  const bool ftz = (mode >> 12) & 1;
+  const uint32_t trap_enables = ((mode >> 13) & 1 ? binary32::kOverflow : 0) |
+                                ((mode >> 14) & 1 ? binary32::kInvalid : 0);
+  for (uint32_t i = first_element; i < vl(); ++i) {
+    const uint32_t b = f.src == 0 ? vregs[f.vs2][i] : scalar;
+    uint32_t element_flags = 0;
+    const uint32_t result = binary32::execute(f.func, vregs[f.vs1][i], b, vregs[f.vs3][i],
+                                              rounding, ftz, element_flags);
+    if ((element_flags & trap_enables) && !(suppress_first && i == first_element)) {
+      raise_trap(2, i);
+      return false;
+    }
+    flags |= element_flags;
+    write_vreg(f.vd, static_cast<int>(i), result);
+  }
+  areg[f.ar].addr = next_addr;
+  return true;
+}
+
+// Trap taking is not modelled yet: the unit stops in front of the trapping instruction
+void Model::Impl::raise_trap(uint32_t cause, uint32_t element) {
+  trap_cause = (cause & 7) | (element & 63) << 8;
+  std::fprintf(stderr, "nvp model: trap cause %u at element %u, unit stopped\n", cause, element);
+  stopped = true;
+}
+
 bool Model::Impl::run_lsu(const Fields& f, const Command& command) {
   const Areg reg = areg[f.ar];
   const uint32_t length = vl();
@@ -526,10 +573,13 @@ bool Model::Impl::step(Committed& out) {
       case kLsu:
         if (!run_lsu(f, command)) return false;
         break;
+      case kFma:
+        if (!run_fma(f, command)) return false;
+        break;
       default:
         std::fprintf(stderr,
-                     "nvp model: unit %u function %u is not supported (binary32, rotator and "
-                     "permute are not modelled), instruction 0x%016llx\n",
+                     "nvp model: unit %u function %u is not supported (rotator and permute are "
+                     "not modelled), instruction 0x%016llx\n",
                      f.unit, f.func, static_cast<unsigned long long>(command.instr));
         std::abort();
     }
@@ -617,6 +667,8 @@ void Model::clear_errors(uint32_t bits) { impl_->error &= ~bits; }
 void Model::clear_flags(uint32_t bits) { impl_->flags &= ~bits; }
 
 bool Model::stopped() const { return impl_->stopped; }
+
+uint32_t Model::trap_cause() const { return impl_->trap_cause; }
 
 uint64_t Model::commits() const { return impl_->commits; }
 

@@ -86,8 +86,10 @@ class Model {
   bool tcm_defined(uint32_t word) const;
   void clear_errors(uint32_t bits);  // W1C write of ERROR
   void clear_flags(uint32_t bits);   // W1C write of FLAGS
-  // A load or store failed its checks and the unit stopped in front of it
+  // A load or store failed its checks, or a binary32 element trapped, and the unit stopped
   bool stopped() const;
+  // TRAP_CAUSE layout of the trap that stopped the unit, 0 if none
+  uint32_t trap_cause() const;
   uint64_t commits() const;         // instructions committed since reset
   size_t pending_results() const;
 
@@ -101,6 +103,10 @@ constexpr uint32_t kErrorUndefined = 1u << 0;
 constexpr uint32_t kErrorNesting = 1u << 1;
 constexpr uint32_t kErrorBody = 1u << 2;
 constexpr uint32_t kErrorOverlap = 1u << 3;
+constexpr uint32_t kFlagInvalid = 1u << 0;
+constexpr uint32_t kFlagOverflow = 1u << 1;
+constexpr uint32_t kFlagUnderflow = 1u << 2;
+constexpr uint32_t kFlagInexact = 1u << 3;
 constexpr uint32_t kFlagSaturation = 1u << 4;
 
 }  // namespace nvp

@@ -13,6 +13,10 @@
 
 using namespace nvp;
 
+namespace nvp {
+void test_binary32(const std::string& folder, int& checks, int& failures);
+}
+
 namespace {
 
 int failures = 0;
@@ -872,6 +876,7 @@ int main(int argc, char** argv) {
   test_directed();
   test_random();
   test_fir(folder);
+  test_binary32(folder, checks, failures);
   std::printf("%d checks, %d failures\n", checks, failures);
   if (failures) return 1;
   std::printf("TEST PASSED\n");
