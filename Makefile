@@ -61,7 +61,7 @@ units: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/Vtb)
 
 # Reference model self-test
 MODEL_SRC := dv/model/nvp_model.cpp dv/model/nvp_model_fp.cpp dv/programs/programs.cpp \
-  dv/programs/random_program.cpp dv/programs/biquad.cpp
+  dv/programs/random_program.cpp dv/programs/biquad.cpp dv/programs/fp_programs.cpp
 MODEL_TESTS := dv/model/test_model.cpp dv/model/test_binary32.cpp
 $(BUILD)/model/test_model: $(MODEL_SRC) $(MODEL_TESTS) $(wildcard dv/model/*.h dv/programs/*.h)
 	@mkdir -p $(@D)

@@ -8,6 +8,7 @@
 #include "nvp_asm_fp.h"
 #include "nvp_model.h"
 #include "nvp_model_fp.h"
+#include "programs.h"
 
 namespace nvp {
 
@@ -220,12 +221,32 @@ void test_instructions() {
   }
 }
 
+// The top-level binary32 and mixed random programs run to the end in the model
+void test_programs() {
+  std::vector<Program> programs = binary32_programs();
+  for (uint32_t seed = 1; seed <= 40; ++seed) {
+    programs.push_back(random_program(seed, 300, RandomMode::kMixed));
+  }
+  for (const Program& program : programs) {
+    Model model;
+    load_image(model, program);
+    for (const Command& command : program.commands) model.push(command);
+    Committed committed;
+    while (model.commit(committed)) {
+    }
+    check_eq(model.stopped(), 0, program.name + " runs to the end");
+    check_eq(model.error_bits(), 0, program.name + " has no rejection");
+    check_eq(model.commits() >= program.commands.size(), 1, program.name + " commits");
+  }
+}
+
 }  // namespace
 
 void test_binary32(const std::string& folder, int& checks, int& failures) {
   test_vectors(folder + "/binary32_vectors.txt");
   test_elements();
   test_instructions();
+  test_programs();
   checks += counts.checks;
   failures += counts.failures;
 }

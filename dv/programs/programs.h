@@ -103,7 +103,12 @@ constexpr const char* kDirectedPrograms[] = {
 };
 std::vector<Program> directed_programs();
 
-// Legal random main-path program; the same seed gives the same program
-Program random_program(uint32_t seed, int items);
+// binary32 programs: fp_chain, fp_modes_in_flight, fp_element_operand, fp_special_values
+std::vector<Program> binary32_programs();
+
+// Legal random program; the same seed and mode give the same program. The mixed mode adds
+// binary32 instructions and binary32 mode changes to the main path.
+enum class RandomMode { kMainPath, kMixed };
+Program random_program(uint32_t seed, int items, RandomMode mode = RandomMode::kMainPath);
 
 }  // namespace nvp

@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "nvp_asm.h"
+#include "nvp_asm_fp.h"
 #include "programs.h"
 
 namespace nvp {
@@ -26,7 +27,7 @@ constexpr int kCircularRegs = 4;     // a0 to a3 are circular, a4 to a7 linear
 
 class Generator {
  public:
-  explicit Generator(uint32_t seed) : random_(seed) {}
+  Generator(uint32_t seed, RandomMode mode) : random_(seed), mode_(mode) {}
 
   Program build(uint32_t seed, int items);
 
@@ -49,12 +50,18 @@ class Generator {
   void new_buffer(int ar, std::vector<Command>& out);
 
   void instruction(std::vector<Command>& out, bool in_loop);
+  void mixed_instruction(std::vector<Command>& out, bool in_loop);
   void mac_instruction(std::vector<Command>& out);
+  void binary32_instruction(std::vector<Command>& out);
+  void mode_change(std::vector<Command>& out);
+  void trap_window(std::vector<Command>& out);
+  void element_options(uint32_t src, uint32_t& ar, bool& postmod, bool& circ, int32_t& step);
   void memory_instruction(std::vector<Command>& out, bool in_loop);
   void address_instruction(std::vector<Command>& out, bool in_loop);
   std::vector<Command> body(int depth, int budget);
 
   std::mt19937 random_;
+  RandomMode mode_;
   std::array<Pointer, kAregs> pointers_{};
 };
 
@@ -63,6 +70,11 @@ uint32_t Generator::element_value() {
                                    0x40000000, 0xc0000000, 0x7fff7fff, 0x80008000, 0x00018000,
                                    0x80000001, 4,          0xfffffffc, 0x00040004, 0x7fff8000};
   if (chance(15)) return edges[below(sizeof(edges) / sizeof(edges[0]))];
+
+  // Normal binary32 values near 1, so that FMAs also see ordinary arithmetic
+  if (mode_ == RandomMode::kMixed && chance(40)) {
+    return (random_() & 0x80000000u) | (120 + below(16)) << 23 | (random_() & 0x7FFFFF);
+  }
   return static_cast<uint32_t>(random_());
 }
 
@@ -106,6 +118,59 @@ void Generator::mac_instruction(std::vector<Command>& out) {
   }
   out.push_back(mac(func, below(kIndexRegs), below(kRegs), below(kRegs), below(kRegs), below(8),
                     src, element_value(), options));
+}
+
+// Element post-modify only on circular registers, in words, as for the MAC
+void Generator::element_options(uint32_t src, uint32_t& ar, bool& postmod, bool& circ,
+                                int32_t& step) {
+  ar = below(kAregs);
+  postmod = false;
+  circ = false;
+  step = 0;
+  if (src == kSrcElement && ar < kCircularRegs && chance(50)) {
+    postmod = true;
+    circ = true;
+    step = word_step(static_cast<int32_t>(pointers_[ar].length));
+  } else if (src != kSrcElement && chance(10)) {
+    postmod = true;
+    circ = chance(50);
+    step = static_cast<int32_t>(random_());
+  }
+}
+
+void Generator::binary32_instruction(std::vector<Command>& out) {
+  const uint32_t func = below(kVqcvtf + 1);
+  uint32_t src = below(3);
+  if (func > kVfle && src == kSrcElement) src = kSrcVector;
+  FpOptions options;
+  if (chance(40)) options.rnd = static_cast<int>(below(4));
+  element_options(src, options.ar, options.postmod, options.circ, options.step);
+  out.push_back(vfp(func, below(kIndexRegs), below(kRegs), below(kRegs), below(kRegs), src,
+                    element_value(), options));
+}
+
+// Every mode field at random, trap enables off
+void Generator::mode_change(std::vector<Command>& out) {
+  out.push_back(setmode(mode_bits(below(4), chance(50), below(4), chance(30))));
+}
+
+// Trap enables on around instructions that cannot raise overflow or invalid, then off again,
+// so the enables change with binary32 work in flight and nothing traps
+void Generator::trap_window(std::vector<Command>& out) {
+  static const uint32_t quiet[] = {kVfabs, kVfneg, kVfcvtq};
+  out.push_back(setmode(mode_bits(below(4), chance(50), below(4), chance(30), chance(70),
+                                  chance(70))));
+  for (uint32_t count = 1 + below(6); count > 0; --count) {
+    const uint32_t pick = below(3);
+    if (pick == 0) {
+      mac_instruction(out);
+    } else if (pick == 1) {
+      memory_instruction(out, false);
+    } else {
+      out.push_back(vfp(quiet[below(3)], below(kIndexRegs), below(kRegs), 0, 0, kSrcVector));
+    }
+  }
+  mode_change(out);
 }
 
 void Generator::memory_instruction(std::vector<Command>& out, bool in_loop) {
@@ -219,6 +284,50 @@ void Generator::instruction(std::vector<Command>& out, bool in_loop) {
   }
 }
 
+// Weighted pick of the mixed-format mode. Another unit joins with a row and its own emitter.
+void Generator::mixed_instruction(std::vector<Command>& out, bool in_loop) {
+  enum Kind { kMac, kBinary32, kMemory, kVl, kMode, kAddress, kResult, kSync };
+  static const std::pair<Kind, uint32_t> weights[] = {
+      {kMac, 26}, {kBinary32, 28}, {kMemory, 22}, {kVl, 5}, {kMode, 6}, {kAddress, 8},
+      {kResult, 3}, {kSync, 2}};
+  uint32_t pick = below(100);
+  Kind kind = kSync;
+  for (const auto& [candidate, weight] : weights) {
+    if (pick < weight) {
+      kind = candidate;
+      break;
+    }
+    pick -= weight;
+  }
+
+  switch (kind) {
+    case kMac:
+      mac_instruction(out);
+      break;
+    case kBinary32:
+      binary32_instruction(out);
+      break;
+    case kMemory:
+      memory_instruction(out, in_loop);
+      break;
+    case kVl:
+      out.push_back(setvl(1 + below(64)));
+      break;
+    case kMode:
+      mode_change(out);
+      break;
+    case kAddress:
+      address_instruction(out, in_loop);
+      break;
+    case kResult:
+      out.push_back(ret(static_cast<uint32_t>(random_())));
+      break;
+    case kSync:
+      out.push_back(sync());
+      break;
+  }
+}
+
 // Body of at most budget entries at nesting depth (1 for an outermost body)
 std::vector<Command> Generator::body(int depth, int budget) {
   std::vector<Command> out;
@@ -232,7 +341,11 @@ std::vector<Command> Generator::body(int depth, int budget) {
       out.insert(out.end(), inner.begin(), inner.end());
     } else {
       std::vector<Command> one;
-      instruction(one, true);
+      if (mode_ == RandomMode::kMixed) {
+        mixed_instruction(one, true);
+      } else {
+        instruction(one, true);
+      }
       if (static_cast<int>(out.size() + one.size()) <= budget) {
         out.insert(out.end(), one.begin(), one.end());
       }
@@ -243,7 +356,7 @@ std::vector<Command> Generator::body(int depth, int budget) {
 
 Program Generator::build(uint32_t seed, int items) {
   Program p;
-  p.name = "random_" + std::to_string(seed);
+  p.name = (mode_ == RandomMode::kMixed ? "mixed_" : "random_") + std::to_string(seed);
 
   // Initial image
   for (uint32_t word = kDataLow / 4; word < kDataHigh / 4; ++word) {
@@ -296,6 +409,12 @@ Program Generator::build(uint32_t seed, int items) {
           c.push_back(seta(static_cast<uint32_t>(ar), pointers_[ar].addr));
         }
       }
+    } else if (mode_ == RandomMode::kMixed) {
+      if (chance(4)) {
+        trap_window(c);
+      } else {
+        mixed_instruction(c, false);
+      }
     } else {
       instruction(c, false);
     }
@@ -305,8 +424,8 @@ Program Generator::build(uint32_t seed, int items) {
 
 }  // namespace
 
-Program random_program(uint32_t seed, int items) {
-  Generator generator(seed);
+Program random_program(uint32_t seed, int items, RandomMode mode) {
+  Generator generator(seed, mode);
   return generator.build(seed, items);
 }
 

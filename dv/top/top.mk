@@ -10,15 +10,18 @@ TOP_TESTS := fir biquad \
   geta_ret lsu_modes mac_element_postmod loop_rejected_in_body kernel_twice \
   setvl_in_flight store_same_word \
   random_1 random_2 random_3 random_4 random_5 random_6 \
-  reset_mid reset_mid_fir reset_first
+  reset_mid reset_mid_fir reset_first \
+  fp_chain fp_modes_in_flight fp_element_operand fp_special_values \
+  mixed_1 mixed_2 mixed_3 mixed_4
 
 # Cases the binary knows that test-top leaves out on purpose: a program from a
-# file, and one random program on the seed given with +seed=
-TOP_EXTRA := file random
+# file, and one random or mixed program on the seed given with +seed=
+TOP_EXTRA := file random mixed
 
 TOP_SV := dv/top/top.vlt dv/top/tb_top.sv
 TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/model/nvp_model.cpp dv/model/nvp_model_fp.cpp \
-  dv/programs/programs.cpp dv/programs/random_program.cpp dv/programs/biquad.cpp
+  dv/programs/programs.cpp dv/programs/random_program.cpp dv/programs/biquad.cpp \
+  dv/programs/fp_programs.cpp
 TOP_INCLUDES := -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/programs
 TOP_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --build-jobs 4 \

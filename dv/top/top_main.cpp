@@ -25,6 +25,7 @@ constexpr uint32_t kModeReset = 64 | (2u << 7) | (1u << 9);
 
 constexpr int kRandomItems = 300;
 constexpr uint32_t kRandomSeeds = 6;
+constexpr uint32_t kMixedSeeds = 4;
 constexpr uint64_t kCycleBound = 3'000'000;
 constexpr double kFirTarget = 0.90;
 constexpr double kBiquadTarget = 0.85;
@@ -228,6 +229,27 @@ std::map<std::string, Case> cases() {
       return false;
     };
   }
+
+  for (const nvp::Program& program : nvp::binary32_programs()) {
+    const std::string name = program.name;
+    all[name] = [name](TopBench& bench, const Options&) {
+      for (const nvp::Program& candidate : nvp::binary32_programs()) {
+        if (candidate.name == name) return run_program(bench, candidate, Traffic{15, 25});
+      }
+      return false;
+    };
+  }
+  for (uint32_t seed = 1; seed <= kMixedSeeds; seed++) {
+    all["mixed_" + std::to_string(seed)] = [seed](TopBench& bench, const Options&) {
+      return run_program(bench, nvp::random_program(seed, kRandomItems, nvp::RandomMode::kMixed),
+                         Traffic{30, 40});
+    };
+  }
+  all["mixed"] = [](TopBench& bench, const Options& options) {
+    return run_program(bench,
+                       nvp::random_program(options.seed, kRandomItems, nvp::RandomMode::kMixed),
+                       Traffic{30, 40});
+  };
 
   all["random"] = [](TopBench& bench, const Options& options) {
     return run_program(bench, nvp::random_program(options.seed, kRandomItems), Traffic{30, 40});
