@@ -227,6 +227,7 @@ void test_programs() {
   for (uint32_t seed = 1; seed <= 40; ++seed) {
     programs.push_back(random_program(seed, 300, RandomMode::kMixed));
   }
+  for (const Program& program : binary32_corner_programs()) programs.push_back(program);
   for (const Program& program : programs) {
     Model model;
     load_image(model, program);
@@ -240,6 +241,24 @@ void test_programs() {
   }
 }
 
+// An enabled exception stops the unit at its element, with the lanes below written
+void test_trap_programs() {
+  const std::vector<Program> programs = binary32_trap_programs();
+  const uint32_t elements[] = {13, 5};
+  for (size_t index = 0; index < programs.size(); ++index) {
+    const Program& program = programs[index];
+    Model model;
+    load_image(model, program);
+    for (const Command& command : program.commands) model.push(command);
+    Committed committed;
+    while (model.commit(committed)) {
+    }
+    check_eq(model.trap_cause(), 2 | elements[index] << 8, program.name + " trap cause");
+    check_eq(model.vreg(4, elements[index] - 1), 0x40400000, program.name + " lane below");
+    check_eq(model.pending_results(), 0, program.name + " RET after it does not run");
+  }
+}
+
 }  // namespace
 
 void test_binary32(const std::string& folder, int& checks, int& failures) {
@@ -247,6 +266,7 @@ void test_binary32(const std::string& folder, int& checks, int& failures) {
   test_elements();
   test_instructions();
   test_programs();
+  test_trap_programs();
   checks += counts.checks;
   failures += counts.failures;
 }

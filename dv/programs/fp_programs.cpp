@@ -1,5 +1,6 @@
 // Directed binary32 programs
 #include <cstring>
+#include <string>
 #include <random>
 
 #include "nvp_asm_fp.h"
@@ -211,10 +212,70 @@ Program special_values() {
   return p;
 }
 
+// One instruction at VL 8 on a vector, so that FLAGS at the end belong to that case alone
+Program corner(const std::string& name, uint32_t mode, uint32_t func, uint32_t a, uint32_t b,
+               uint32_t c) {
+  Program p;
+  p.name = name;
+  for (uint32_t elem = 0; elem < kElems; ++elem) {
+    p.vreg_init.push_back({1, elem, a});
+    p.vreg_init.push_back({2, elem, b});
+    p.vreg_init.push_back({3, elem, c});
+  }
+  p.commands = {setvl(8), setmode(mode), vfp(func, 4, 1, 2, 3)};
+  return p;
+}
+
 }  // namespace
 
 std::vector<Program> binary32_programs() {
   return {chain(), modes_in_flight(), element_operand(), special_values()};
+}
+
+// Readings of the specification that the random data seldom reaches
+std::vector<Program> binary32_corner_programs() {
+  const uint32_t plain = mode_bits(kHalfEven, true);
+  const uint32_t ftz = mode_bits(kHalfEven, true, kFloatNearest, true);
+  const uint32_t traps = mode_bits(kHalfEven, true, kFloatNearest, false, true, true);
+  return {
+      corner("tiny_to_smallest_normal", plain, kVfmul, 0x3F7FFFFF, 0x00800000, 0),
+      corner("tiny_to_smallest_normal_ftz", ftz, kVfmul, 0x3F7FFFFF, 0x00800000, 0),
+      corner("subnormal_result_ftz", ftz, kVfmul, 0x00800000, 0x3F000000, 0),
+      corner("subnormal_input_ftz", ftz, kVfadd, 0x00400000, 0x80000000, 0),
+      corner("abs_of_nan", plain, kVfabs, 0xFF800001, 0, 0),
+      corner("abs_of_subnormal_ftz", ftz, kVfabs, 0x80000001, 0, 0),
+      corner("min_signalling_nan", plain, kVfmin, 0x7F800001, 0x40000000, 0),
+      corner("min_quiet_nan", plain, kVfmin, 0x7FC00000, 0x40000000, 0),
+      corner("max_of_zeros", plain, kVfmax, 0x80000000, 0x00000000, 0),
+      corner("fma_inf_zero_quiet_nan", plain, kVfma, 0x7F800000, 0x00000000, 0x7FC00000),
+      corner("fma_cancel_rounding_down", mode_bits(kHalfEven, true, kFloatDown), kVfma,
+             0x3F800000, 0x3F800000, 0xBF800000),
+      corner("qcvtf_tie", plain, kVqcvtf, 0x30400000, 0, 0),
+      corner("qcvtf_clamp", plain, kVqcvtf, 0x3F800000, 0, 0),
+      corner("qcvtf_nan", plain, kVqcvtf, 0xFFC00000, 0, 0),
+      corner("cvtq_inexact", plain, kVfcvtq, 0x7FFFFFFF, 0, 0),
+      corner("traps_enabled_no_exception", traps, kVfma, 0x3F800000, 0x40000000, 0x3F000000),
+  };
+}
+
+// An enabled overflow at element 13, and an enabled invalid at element 5
+std::vector<Program> binary32_trap_programs() {
+  std::vector<Program> programs;
+  for (int invalid = 0; invalid < 2; ++invalid) {
+    Program p;
+    p.name = invalid ? "trap_invalid" : "trap_overflow";
+    const uint32_t element = invalid ? 5 : 13;
+    for (uint32_t elem = 0; elem < kElems; ++elem) {
+      const bool hit = elem == element;
+      p.vreg_init.push_back({1, elem, hit ? (invalid ? 0x7F800000u : 0x7F000000u) : 0x3FC00000u});
+      p.vreg_init.push_back({2, elem, hit && invalid ? 0u : 0x40000000u});
+    }
+    p.commands = {setvl(32),
+                  setmode(mode_bits(kHalfEven, true, kFloatNearest, false, !invalid, invalid)),
+                  vfp(kVfmul, 4, 1, 2, 0), ret(1)};
+    programs.push_back(p);
+  }
+  return programs;
 }
 
 }  // namespace nvp

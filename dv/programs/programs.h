@@ -105,6 +105,10 @@ std::vector<Program> directed_programs();
 
 // binary32 programs: fp_chain, fp_modes_in_flight, fp_element_operand, fp_special_values
 std::vector<Program> binary32_programs();
+// One-instruction cases of single readings, run one after another by fp_corners
+std::vector<Program> binary32_corner_programs();
+// An enabled overflow and an enabled invalid, each stopping the unit at its element
+std::vector<Program> binary32_trap_programs();
 
 // Legal random program; the same seed and mode give the same program. The mixed mode adds
 // binary32 instructions and binary32 mode changes to the main path.

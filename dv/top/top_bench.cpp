@@ -596,6 +596,13 @@ bool TopBench::finish() {
   expect_equal("commits", expected_commits_, commits_);
   expect_equal("results", expected_results_, results_received_);
 
+  // The instruction that stopped the unit never commits, but a binary32 trap leaves the
+  // lanes below its element written, so the model runs it too
+  if (expect_stop_ && model_ && commits_ == expected_commits_) {
+    nvp::Committed state{};
+    if (model_->commit(state)) fail("model committed past the stopping instruction");
+  }
+
   check_images();
   check_committed_registers();
   check_error_interrupt();

@@ -239,6 +239,21 @@ std::map<std::string, Case> cases() {
       return false;
     };
   }
+  all["fp_corners"] = [](TopBench& bench, const Options&) {
+    bool passed = true;
+    for (const nvp::Program& program : nvp::binary32_corner_programs()) {
+      const int before = bench.failures();
+      passed = run_program(bench, program, Traffic{0, 0}) && passed;
+      if (bench.failures() != before) std::printf("corner case %s failed\n", program.name.c_str());
+    }
+    return passed;
+  };
+  for (const nvp::Program& program : nvp::binary32_trap_programs()) {
+    const std::string name = "fp_" + program.name;
+    all[name] = [program](TopBench& bench, const Options&) {
+      return run_program(bench, program, Traffic{0, 0});
+    };
+  }
   for (uint32_t seed = 1; seed <= kMixedSeeds; seed++) {
     all["mixed_" + std::to_string(seed)] = [seed](TopBench& bench, const Options&) {
       return run_program(bench, nvp::random_program(seed, kRandomItems, nvp::RandomMode::kMixed),
