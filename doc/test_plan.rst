@@ -34,6 +34,10 @@ unit-lsu            Bank conflicts, one-bank strides, repeated indexed
                     every check with its first failing lane, the AXI slot
 fir                 The Q31 FIR end to end, bit-exact, with its utilization
 fir-accuracy        The FIR output against scipy in double precision
+biquad              The eight-section Q31 biquad cascade end to end, bit-exact,
+                    with its utilization
+biquad-accuracy     The biquad output against scipy.signal.sosfilt in double
+                    precision, SNR and worst error
 directed programs   Loops, counts, circular addressing, post-modify at commit,
                     rounding, chaining, rejected commands, results, SETVL in
                     flight, stores to one word
@@ -41,8 +45,85 @@ random_1 to _6      Random legal programs with command and result backpressure
 reset_mid,          Reset alone in mid-traffic, then the program again
 reset_mid_fir
 reset_first         A transfer on each port in the first cycle after reset
-model-test          The reference model against hand-worked values
+model-test          The reference model against hand-worked values, and its
+                    binary32 element operations against softfloatpy vectors
+                    made at test time
+fp_chain,           binary32 instructions chained with loads, conversions, a
+fp_modes_in_flight, Q31 MAC and stores. FRM, FTZ and the trap enables changed
+fp_element_operand, with FMAs in flight, RND_EN, element operands with circular
+fp_special_values   post-modify, every function with every rounding mode on
+                    special values
+fp_corners          One instruction per case at VL 8, each with its own FLAGS
+                    check, for the readings listed under "binary32 model"
+fp_trap_overflow,   An enabled overflow at element 13 and an enabled invalid at
+fp_trap_invalid     element 5. The lanes below the trap element must be
+                    written. Both fail until trap taking is built
+mixed_1 to _4       Random programs that mix Q15, Q31 and binary32 with loads,
+                    stores and mode changes in flight, trap enables included
 =================== ============================================================
+
+Kernels
+-------
+
+The biquad kernel runs sections in the outer loop and samples in the inner
+one, in place on the block. A section loads its five coefficient vectors and
+its two states into registers, and each sample takes one load, five MACs and
+one store:
+
+.. code-block:: text
+
+   VMACR  y  = s1 + b0*x      (WB writes y)
+   VMACR  acc = s2 + b1*x
+   VMSU   acc -= a1*y         (WB writes s1)
+   VMACS  acc = b2*x
+   VMSU   acc -= a2*y         (WB writes s2)
+
+With VL 64 every accumulator vector covers all eight entries of a lane, so
+the three sums share accumulator 0 one after the other. Two samples run per
+pass of the inner loop with their own x and y registers. The store of y is
+placed one sample late, after the next sample's first MAC, so that it reads
+its operand while younger MACs run instead of holding back an older one. With
+the store right after its own sample, the next sample's first two MACs lost
+about seven cycles to the store's register reads and the kernel reached 83.2%
+(top-level case biquad). Every MAC takes its operands from different register
+banks. The coefficients must
+lie in [-1, 1), so the test filters have their poles and zeros where
+``|2 r cos(theta)|`` stays below 0.9. Real equalizer sections with ``a1``
+near -2 need a scaled form that this kernel does not have.
+
+The accuracy bound is derived from the Q31 arithmetic. Each section rounds
+three values (y, s1 and s2) by at most half an LSB, with variance q^2/12, and
+each reaches the output through 1/A(z) of its own section and every section
+after it. biquad_accuracy.py sums the squared and the absolute impulse
+responses of those paths for every channel. The SNR must be within 3 dB of the
+predicted noise power, and the worst error must be below the sum of the
+absolute responses times 3q/2.
+
+binary32 model
+--------------
+
+The model computes every binary32 result from the exact value of the
+operation and rounds once. It has no other floating-point code in it, and
+softfloatpy (Berkeley SoftFloat with tininess after rounding) provides the
+expected values. binary32_vectors.py writes 120,000 vectors (every function,
+every rounding mode, FTZ on and off) into the build folder, and model-test
+compares each result and its four flags. VFMIN, VFMAX, VFABS, VFNEG and the
+flush-to-zero rules have no SoftFloat function, so the script works them out
+from the specification on top of SoftFloat results. A missing softfloatpy
+fails model-test.
+
+The model reads the specification as follows where it leaves room:
+
+- VFABS and VFNEG of a NaN give the quiet NaN 0x7FC00000, and with FTZ a
+  subnormal operand is read as a zero first.
+- VFMIN and VFMAX with a signalling NaN raise invalid and give the quiet NaN.
+- FTZ writes a zero when the rounded result is a nonzero subnormal. A tiny
+  result that rounds up to the smallest normal is kept and raises underflow.
+- VQCVTF raises inexact when it rounds, and invalid alone when it clamps.
+- An FMA of infinity times zero raises invalid even when c is a quiet NaN.
+- An element that traps writes nothing, and the elements below it write with
+  their flags. The model then stops with TRAP_CAUSE 2 and the element, because
+  trap taking is not modelled yet.
 
 Planned cases for parts not built yet
 -------------------------------------
@@ -57,6 +138,10 @@ part includes it.
 
    * - Case
      - Test
+   * - binary32 trap and resume at the top level
+     - fp_trap_overflow and fp_trap_invalid with the handler clearing nothing
+       and resuming, so that the trapping element writes its default result
+       and sets its flag exactly once.
    * - Element operand after a trap
      - A binary32 multiply-accumulate ``v3 = v3[2] * v4 + v5`` at VL 64 with the
        overflow trap enabled overflows at element 20. After resume, elements

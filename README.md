@@ -43,8 +43,8 @@ Documents:
 | `rtl/` | The design, one module per file, listed in `rtl/nvp.f` |
 | `dv/unit/` | Unit testbenches, one folder per unit |
 | `dv/top/` | The top-level Verilator harness |
-| `dv/model/` | The C++ reference model and its self-test |
-| `dv/programs/` | Instruction encoder, FIR, directed and random programs, FIR accuracy script |
+| `dv/model/` | The C++ reference model, its self-test and the softfloatpy vector script |
+| `dv/programs/` | Instruction encoder, FIR and biquad kernels, directed, binary32 and random programs, accuracy scripts |
 | `dv/mutants/` | The mutant table and the scripts that draw and run it |
 | `syn/` | Yosys elaboration script |
 | `sw/` | Register header |
@@ -59,8 +59,8 @@ make test      # unit and top-level tests; closes with "N passed, N failed"
 make mutants   # the mutant table (dv/mutants/mutants.tsv) against the unit tests
 ```
 
-`bash .ci/run` installs what these use (numpy and scipy into `build/venv`) and
-runs lint, elab, mutants and test. The full run took 10 to 15 minutes on
+`bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
+`build/venv`) and runs lint, elab, mutants and test. The full run took 10 to 15 minutes on
 eight cores. The EDA tools (Verilator 5.052, slang, Yosys with
 read_slang) are taken from the machine.
 
@@ -86,6 +86,11 @@ read_slang) are taken from the machine.
   (nvp_lsu, nvp_tcm).
 - A Q31 FIR with 256 taps on 64-sample blocks across 64 channels, bit-exact
   to the reference model.
+- An eight-section Q31 biquad cascade on 64-sample blocks across 64 channels,
+  bit-exact to the reference model.
+- Directed and random programs that chain binary32, Q15 and Q31 instructions
+  with loads, stores and mode changes in flight, bit-exact to the reference
+  model with its FLAGS.
 
 ## Measured results
 
@@ -93,7 +98,9 @@ read_slang) are taken from the machine.
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
 | Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
-| Unit, top-level and model tests | 39 passed, 0 failed | all pass | `make test` |
+| Q31 biquad cascade (8 DF2T sections) output against scipy.signal.sosfilt in double precision | 139.80 dB SNR, worst error 2.66 LSB | 3 dB below the noise of its Q31 roundings (139.73 dB), worst error under the bound from the same roundings (18.30 LSB) | `make test` (biquad-accuracy) |
+| Q31 biquad cascade, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 92.7% (20,480 of 22,092 cycles) | at least 85% | `make test` (top-level case biquad, testbench measurement, because the utilization counters are not built) |
+| Unit, top-level and model tests | 51 passed, 0 failed, 2 known failures | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
 
 ## Known issues
@@ -111,8 +118,16 @@ not built yet.
 - The utilization counters are not built and read as 0.
 - VMVS takes a result slot that is never filled, because the permute unit is
   not built.
-- The biquad kernel, the FFT and the mixed-format programs are not written,
-  because their units are not built.
+- The FFT is not written, because its units are not built. The biquad kernel
+  takes coefficients in [-1, 1) only, so equalizer sections with ``a1`` near
+  -2 need a scaled form that is not written.
+- fp_trap_overflow and fp_trap_invalid fail: an enabled binary32 exception
+  stops the unit with the groups below the trapping one written, but the
+  lanes below the trap element in its own group are not, because trap taking
+  is not built.
+- The random mixed-format programs end with every sticky flag set, so their
+  final FLAGS check tells little. The directed binary32 cases check FLAGS one
+  case at a time.
 - Mutant M05 (a loop bound in the scoreboard read one bit past the end of
   its input) survives and is waived. The extra read is X, so the mutant cannot
   change anything in simulation. It has not been proved equivalent with eqy.
