@@ -53,13 +53,17 @@ fp_modes_in_flight, Q31 MAC and stores. FRM, FTZ and the trap enables changed
 fp_element_operand, with FMAs in flight, RND_EN, element operands with circular
 fp_special_values   post-modify, every function with every rounding mode on
                     special values
+fp_beside_mac       A three-source FMA stream beside a two-source MAC stream,
+                    five group reads asked for in a cycle
 fp_corners          One instruction per case at VL 8, each with its own FLAGS
                     check, for the readings listed under "binary32 model"
 fp_trap_overflow,   An enabled overflow at element 13 and an enabled invalid at
 fp_trap_invalid     element 5. The lanes below the trap element must be
                     written. Both fail until trap taking is built
 mixed_1 to _4       Random programs that mix Q15, Q31 and binary32 with loads,
-                    stores and mode changes in flight, trap enables included
+                    stores and mode changes in flight, trap enables included.
+                    Operands include binary32 zeros, subnormals, extremes and
+                    NaNs. Another seed runs with ``+test=mixed +seed=N``
 =================== ============================================================
 
 Kernels

@@ -212,6 +212,34 @@ Program special_values() {
   return p;
 }
 
+// A three-source FMA stream beside a two-source MAC stream, which together ask for five
+// group reads a cycle, chained through their own destinations
+Program beside_mac() {
+  Program p;
+  p.name = "fp_beside_mac";
+  Values values(15);
+  for (uint32_t reg = 1; reg <= 8; ++reg) fill_register(p, reg, values, false);
+  for (uint32_t reg = 9; reg <= 12; ++reg) {
+    for (uint32_t elem = 0; elem < kElems; ++elem) p.vreg_init.push_back({reg, elem, values.q31()});
+  }
+
+  MacOptions readout;
+  readout.wb = true;
+  readout.shift = 4;
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(setmode(mode_bits(kHalfEven, true, kFloatUp)));
+  c.push_back(vmacs(0, 9, 10, 0, kSrcVector));
+  c.push_back(loop(12, 6));
+  c.push_back(vfp(kVfma, 5, 1, 2, 5));
+  c.push_back(vmac(13, 9, 10, 0, kSrcVector, 0, readout));
+  c.push_back(vfp(kVfnma, 6, 3, 4, 6));
+  c.push_back(vmac(14, 11, 12, 0, kSrcVector, 0, readout));
+  c.push_back(vfp(kVfms, 7, 5, 8, 7));
+  c.push_back(vmsu(15, 13, 14, 0, kSrcVector, 0, readout));
+  return p;
+}
+
 // One instruction at VL 8 on a vector, so that FLAGS at the end belong to that case alone
 Program corner(const std::string& name, uint32_t mode, uint32_t func, uint32_t a, uint32_t b,
                uint32_t c) {
@@ -229,7 +257,7 @@ Program corner(const std::string& name, uint32_t mode, uint32_t func, uint32_t a
 }  // namespace
 
 std::vector<Program> binary32_programs() {
-  return {chain(), modes_in_flight(), element_operand(), special_values()};
+  return {chain(), modes_in_flight(), element_operand(), special_values(), beside_mac()};
 }
 
 // Readings of the specification that the random data seldom reaches

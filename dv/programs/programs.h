@@ -103,7 +103,8 @@ constexpr const char* kDirectedPrograms[] = {
 };
 std::vector<Program> directed_programs();
 
-// binary32 programs: fp_chain, fp_modes_in_flight, fp_element_operand, fp_special_values
+// binary32 programs: fp_chain, fp_modes_in_flight, fp_element_operand, fp_special_values,
+// fp_beside_mac
 std::vector<Program> binary32_programs();
 // One-instruction cases of single readings, run one after another by fp_corners
 std::vector<Program> binary32_corner_programs();

@@ -71,9 +71,17 @@ uint32_t Generator::element_value() {
                                    0x80000001, 4,          0xfffffffc, 0x00040004, 0x7fff8000};
   if (chance(15)) return edges[below(sizeof(edges) / sizeof(edges[0]))];
 
-  // Normal binary32 values near 1, so that FMAs also see ordinary arithmetic
+  // binary32 zeros, subnormals, extremes and NaNs, and normal values near 1 so that FMAs also
+  // see ordinary arithmetic
+  static const uint32_t binary32_edges[] = {
+      0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0x7F800001, 0x00000001,
+      0x807FFFFF, 0x00800000, 0x7F7FFFFF, 0x3F800000, 0x33800000, 0x3F7FFFFF, 0x4F000000};
+  if (mode_ == RandomMode::kMixed && chance(10)) {
+    return binary32_edges[below(sizeof(binary32_edges) / sizeof(binary32_edges[0]))];
+  }
   if (mode_ == RandomMode::kMixed && chance(40)) {
-    return (random_() & 0x80000000u) | (120 + below(16)) << 23 | (random_() & 0x7FFFFF);
+    const uint32_t exponent = chance(20) ? below(24) : 120 + below(16);
+    return (random_() & 0x80000000u) | exponent << 23 | (random_() & 0x7FFFFF);
   }
   return static_cast<uint32_t>(random_());
 }

@@ -11,7 +11,7 @@ TOP_TESTS := fir biquad \
   setvl_in_flight store_same_word \
   random_1 random_2 random_3 random_4 random_5 random_6 \
   reset_mid reset_mid_fir reset_first \
-  fp_chain fp_modes_in_flight fp_element_operand fp_special_values fp_corners \
+  fp_chain fp_modes_in_flight fp_element_operand fp_special_values fp_beside_mac fp_corners \
   fp_trap_overflow fp_trap_invalid \
   mixed_1 mixed_2 mixed_3 mixed_4
 
