@@ -45,7 +45,7 @@ test does not exist yet says so.
      - High
      - The biquad budget left out the y readout and the state reloads
      - MAC forms that start from a register plus the product and write the rounded accumulator from the round stage (WB)
-     - ``unit-mac`` (VMACR, VMSUR and WB). The biquad kernel is not built yet
+     - ``unit-mac`` (VMACR, VMSUR and WB); top-level case ``biquad`` with its MAC utilization
    * - R7
      - Medium
      - Clearing the MAC only at its last issued group costs one cycle per FIR tap
@@ -60,7 +60,7 @@ test does not exist yet says so.
      - Medium
      - A binary32 stream beside a MAC stream needs five reads per cycle
      - Four group reads per cycle is a stated limit; the oldest is served first
-     - ``unit-vrf`` (age order when requesters meet on a bank)
+     - ``unit-vrf`` (age order when requesters meet on a bank); top-level case ``fp_beside_mac``
    * - R10
      - Medium
      - A 4-word circular buffer with stride 1 wraps three elements twice in one group

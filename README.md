@@ -100,7 +100,7 @@ read_slang) are taken from the machine.
 | Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
 | Q31 biquad cascade (8 DF2T sections) output against scipy.signal.sosfilt in double precision | 139.80 dB SNR, worst error 2.66 LSB | 3 dB below the noise of its Q31 roundings (139.73 dB), worst error under the bound from the same roundings (18.30 LSB) | `make test` (biquad-accuracy) |
 | Q31 biquad cascade, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 92.7% (20,480 of 22,092 cycles) | at least 85% | `make test` (top-level case biquad, testbench measurement, because the utilization counters are not built) |
-| Unit, top-level and model tests | 51 passed, 0 failed, 2 known failures | all pass | `make test` |
+| Unit, top-level and model tests | 52 passed, 0 failed, 2 known failures | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
 
 ## Known issues
