@@ -471,53 +471,178 @@ Rotator instructions (UNIT 3)
 -----------------------------
 
 The rotator works on Q31 coordinates and on angles in turns, where an angle is
-an unsigned 32-bit fraction of a full turn (0x40000000 is a quarter turn). It is
-the CORDIC iteration in its circular, hyperbolic and linear modes, as in the
-generalized CORDIC of "Design of FFTs using CORDIC and Parabolic Synthesis as an
-alternative to Twiddle Factor Rotations" (section 3.5), unrolled into fixed-shift
-stages (section 3.3) with the constant gain compensated by shift and add
-(section 3.4). The top two bits of an angle select the quadrant, which is folded
-away before the iterations and restored after them, so any angle is exact to
-fold. x is VS1, y is VS2 and the third input is VS3 (SRC 0) or S0 (SRC 1).
-Two-output instructions write VD and VD+1.
+an unsigned 32-bit fraction of a full turn (0x40000000 is a quarter turn). It
+runs the CORDIC iteration in its circular, hyperbolic and linear modes, as in
+the generalized CORDIC of "Design of FFTs using CORDIC and Parabolic Synthesis
+as an alternative to Twiddle Factor Rotations" (section 3.5), unrolled into
+fixed-shift stages (section 3.3) with the constant gain compensated by shift
+and add (section 3.4). The top two bits of an angle select the quadrant, which
+is folded away before the iterations, so any angle is exact to fold. x is VS1,
+y is VS2 and the third input z is VS3 (SRC 0) or S0 (SRC 1). Two-output
+instructions write VD and VD+1.
 
 =========== ====================================================================
 FUNC        Effect on element i
 =========== ====================================================================
-0 VROTK     Rotation by the twiddle angle ``-k/N`` turn, N = 2^LOG2N (LOG2N
-            1 to 12), k the low LOG2N bits of the third input.
+0 VROTK     Rotation by the twiddle angle ``t = -k/N`` turn, N = 2^LOG2N (LOG2N
+            1 to 12), k the low LOG2N bits of z.
             ``VD = x cos t - y sin t``, ``VD+1 = x sin t + y cos t``
-1 VROTA     The same rotation by the angle t given in turns by the third input
+1 VROTA     The same rotation by the angle ``t = z`` in turns
 2 VMAGPH    ``VD = sqrt(x^2 + y^2) / 2`` (Q31), ``VD+1 = atan2(y, x)`` in turns
 3 VLN       ``VD = ln(x)`` as a signed value with 25 fraction bits, for x above
             0. x at or below 0 gives 0x80000000
 4 VEXP      ``VD = exp(x)`` in Q31 for x with 25 fraction bits at or below 0.
             x above 0 gives 0x7FFFFFFF
-5 VCROT     Raw circular rotation of (x, y) by the angle z in turns (third input)
-6 VCVEC     Raw circular vectoring: ``VD = sqrt(x^2 + y^2) / 2``,
+5 VCROT     Circular rotation of (x, y) by the angle z in turns, computed
+            exactly as VROTA
+6 VCVEC     Circular vectoring: ``VD = sqrt(x^2 + y^2) / 2``,
             ``VD+1 = z + atan2(y, x)`` in turns
-7 VHROT     Raw hyperbolic rotation, z a Q31 value with ``|z| <= 1.118``
-8 VHVEC     Raw hyperbolic vectoring, ``|y| < |x|``
-9 VLROT     Raw linear rotation: ``VD = x``, ``VD+1 = y + x * z`` for
-            ``|z| < 1``
-10 VLVEC    Raw linear vectoring: ``VD = x``, ``VD+1 = z + y / x`` for
-            ``|y| < |x|``
+7 VHROT     Hyperbolic rotation by the Q31 value z:
+            ``VD = x cosh z + y sinh z``, ``VD+1 = y cosh z + x sinh z``
+8 VHVEC     Hyperbolic vectoring: ``VD = sqrt(x^2 - y^2)``,
+            ``VD+1 = z + artanh(y / x)`` (Q31)
+9 VLROT     Linear rotation: ``VD = x``, ``VD+1 = y + x * z``
+10 VLVEC    Linear vectoring: ``VD = x``, ``VD+1 = z + y / x``
 =========== ====================================================================
 
 Results are rounded to nearest and saturated to Q31, and the saturation flag is
-set when that changes a value. Rotation by index and by angle stays within
-2^-27 of the input magnitude of the exact result, and every circular result
-within 2^-24 of full scale, which is the customer's acceptance limit. The
-tighter bound is needed because the ten stages of a 1,024-point FFT add up the
-twiddle error. VLN and VEXP use range reduction by a power of two and a
-multiple of ln 2 before the hyperbolic iterations. The rotator takes two cycles
-per group.
+set when that changes a value. VLN of x at or below 0 and VEXP of x above 0
+also set it. Rotation by index and by angle (VROTK, VROTA, VCROT) stays within
+``2^-27 * |v| + 2^-31`` of the exact result, where ``|v| = sqrt(x^2 + y^2)``,
+and every circular result within 2^-24 of full scale (of a turn, for an angle),
+which is the customer's acceptance limit. The tighter bound is needed because
+the ten stages of a 1,024-point FFT add up the twiddle error. The rotator takes
+two cycles per group.
+
+The iterations converge inside the domains below. Outside them the results
+still follow the arithmetic of the next section exactly, but they are not
+accurate.
+
+=========== ====================================================================
+FUNC        Domain
+=========== ====================================================================
+VHROT       Every Q31 z, because ``|z| < 1`` lies inside the hyperbolic
+            convergence range of about 1.118
+VHVEC       ``|y| <= 0.8 |x|`` (the convergence limit is tanh(1.118) = 0.807)
+VLROT       Every input
+VLVEC       ``|y| < |x|``
+=========== ====================================================================
 
 FFT scaling. A Q31 FFT must halve its data at every radix-2 stage, and once
 more before the first stage with a rotation other than a multiple of a quarter
 turn. Without that extra halving a full-scale input such as a = 0.9+0.9j,
 b = -0.9-0.9j gives (a-b)/2 = 0.9+0.9j, which rotated by 45 degrees needs 1.27
 and clips. The reference for accuracy tests is numpy.fft scaled the same way.
+
+Rotator arithmetic
+~~~~~~~~~~~~~~~~~~
+
+Every rotator result is defined bit for bit by the integer arithmetic below. X,
+Y and Z are the three 32-bit inputs read as signed integers, and Z is read as
+unsigned where it is an angle. ``a >> n`` is the arithmetic right shift, that
+is ``floor(a / 2^n)``. ``R_n(a) = (a + 2^(n-1)) >> n`` rounds half up.
+``SAT(a)`` clamps a to [-2^31, 2^31-1] and sets the saturation flag when that
+changes a. All other arithmetic is exact unless a wrap is stated.
+
+================== ======= ======================================================
+Internal value     Width   Unit
+================== ======= ======================================================
+x, y               38      2^-35, so Q31 with 4 guard bits and 2 more integer
+                           bits
+z, circular        38      2^-36 turn
+z, other modes     38      2^-35
+================== ======= ======================================================
+
+x, y and z are signed and wrap modulo 2^38 after every iteration. Inside the
+domains they never wrap.
+
+Iterations. The circular and linear modes run 31 iterations with the shifts
+s = 0, 1, 2, ..., 30. The hyperbolic mode runs 32 iterations with the shifts
+1, 2, 3, 4, 4, 5, ..., 13, 13, 14, ..., 30, so shifts 4 and 13 are repeated and
+there is no shift 0. One iteration is
+
+.. code-block:: text
+
+   x' = x - m * d * (y >> s)
+   y' = y + d * (x >> s)
+   z' = z - d * e(s)
+
+with m = 1 (circular), 0 (linear) or -1 (hyperbolic). A rotating instruction
+takes d = +1 when z >= 0 and d = -1 otherwise. A vectoring instruction takes
+d = +1 when y < 0 and d = -1 otherwise. The three new values are computed from
+the old ones. The constants are
+
+================== ============================================================
+Mode               e(s)
+================== ============================================================
+Circular           ``A(s) = round(atan(2^-s) / (2 pi) * 2^36)``
+Hyperbolic         ``H(s) = round(artanh(2^-s) * 2^35)``
+Linear             ``2^(35-s)``
+================== ============================================================
+
+where round() is to the nearest integer. No entry lies within 0.01 of a tie, so
+double-precision evaluation gives the same integers. For example A(0) =
+8589934592, A(1) = 5070934490, A(30) = 10, H(1) = 18874015403, H(30) = 32.
+
+Gain compensation. The circular and hyperbolic iterations scale the vector by
+``Kc = prod sqrt(1 + 2^-2s)`` over the circular shifts (about 1.6467602581) and
+``Kh = prod sqrt(1 - 2^-2s)`` over the hyperbolic shifts, repeats included
+(about 0.8281593609). Shift and add takes the gain out again:
+
+.. code-block:: text
+
+   Cc(a) = (a >> 1) + (a >> 3) - (a >> 6) - (a >> 9) - (a >> 12) + (a >> 14)
+         + (a >> 16) - (a >> 20) - (a >> 23) - (a >> 25) + (a >> 27)
+         + (a >> 29) + (a >> 34)
+   Ch(a) = a + (a >> 2) - (a >> 4) + (a >> 6) + (a >> 8) + (a >> 11)
+         - (a >> 15) + (a >> 17) + (a >> 21) - (a >> 24) + (a >> 27)
+
+The terms are the non-adjacent form of round(2^35 / Kc) = 20865051970 and of
+round(2^35 / Kh) = 41489283328. Each term is shifted on its own and the sum is
+exact, without a wrap.
+
+Per instruction. Each instruction forms x0, y0 and z0, runs the iterations in
+its mode and direction, and writes the results below, where xn, yn and zn are
+the values after the last iteration. LN2 is
+round(ln 2 * 2^35) = 23816355775.
+
+=========== ====================================================================
+FUNC        Start values, mode and results
+=========== ====================================================================
+VROTK       ``T = (-k * 2^(32-LOG2N)) mod 2^32``, k = Z mod 2^LOG2N, then as
+            VROTA with the angle T
+VROTA VCROT Angle T = Z. With Q = T[31:30], (x0, y0) is (16X, 16Y) for Q = 0,
+            (-16Y, 16X) for Q = 1, (-16X, -16Y) for Q = 2 and (16Y, -16X) for
+            Q = 3. z0 = 16 * T[29:0]. Circular, rotating.
+            ``VD = SAT(R_4(Cc(xn)))``, ``VD+1 = SAT(R_4(Cc(yn)))``
+VMAGPH      As VCVEC with Z = 0
+VCVEC       If X < 0, x0 = -16X, y0 = -16Y and z0 = 16Z + 2^35, else x0 = 16X,
+            y0 = 16Y and z0 = 16Z (Z unsigned). Circular, vectoring.
+            ``VD = SAT(R_5(Cc(xn)))``, ``VD+1 = R_4(zn) mod 2^32``, with no
+            saturation. When X = Y = 0, VD = 0 and VD+1 = Z
+VHROT       x0 = 16X, y0 = 16Y, z0 = 16Z. Hyperbolic, rotating.
+            ``VD = SAT(R_4(Ch(xn)))``, ``VD+1 = SAT(R_4(Ch(yn)))``
+VHVEC       If X < 0, x0 = -16X and y0 = -16Y, else x0 = 16X and y0 = 16Y.
+            z0 = 16Z. Hyperbolic, vectoring.
+            ``VD = SAT(R_4(Ch(xn)))``, ``VD+1 = SAT(R_4(zn))``
+VLROT       x0 = 16X, y0 = 16Y, z0 = 16Z. Linear, rotating.
+            ``VD = X``, ``VD+1 = SAT(R_4(yn))``
+VLVEC       x0 and y0 as VHVEC, z0 = 16Z. Linear, vectoring.
+            ``VD = X``, ``VD+1 = SAT(R_4(zn))``
+VLN         If X <= 0, VD = 0x80000000. Otherwise n is the number of leading
+            zeros of X[30:0] (0 to 30), M = X * 2^n, x0 = 16 * (M + 2^31),
+            y0 = 16 * (M - 2^31), z0 = 0. Hyperbolic, vectoring.
+            ``VD = SAT(R_10(2 * zn - n * LN2))``
+VEXP        If X > 0, VD = 0x7FFFFFFF. Otherwise t = -X (0 to 2^31),
+            ``q = (1477 * t) >> 35`` (0 to 92), z0 = q * LN2 - 1024 * t,
+            x0 = y0 = 2^35. Hyperbolic, rotating.
+            ``VD = SAT(R_(4+q)(Ch(xn)))``
+=========== ====================================================================
+
+Note that VROTK's angle is exact, so a twiddle factor needs no stored angle.
+VLN reduces x by a power of two to M in [1/2, 1), whose logarithm is twice
+artanh((M - 1) / (M + 1)). VEXP splits x into ``-q * ln 2`` and a remainder z0
+between about -0.71 and 0, and then shifts ``exp(z0)`` right by q.
 
 Permute instructions (UNIT 4)
 -----------------------------
