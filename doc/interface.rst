@@ -604,7 +604,11 @@ exact, without a wrap.
 Per instruction. Each instruction forms x0, y0 and z0, runs the iterations in
 its mode and direction, and writes the results below, where xn, yn and zn are
 the values after the last iteration. LN2 is
-round(ln 2 * 2^35) = 23816355775.
+round(ln 2 * 2^35) = 23816355775. The vectoring instructions VMAGPH, VCVEC,
+VHVEC and VLVEC first scale x and y by a common power of two, so that a small
+vector keeps its precision. n is the smaller of the numbers of redundant sign
+bits of X and of Y (the bits below the sign bit that equal it, 0 to 31), and
+``X' = X * 2^n``, ``Y' = Y * 2^n``.
 
 =========== ====================================================================
 FUNC        Start values, mode and results
@@ -616,15 +620,16 @@ VROTA VCROT Angle T = Z. With Q = T[31:30], (x0, y0) is (16X, 16Y) for Q = 0,
             Q = 3. z0 = 16 * T[29:0]. Circular, rotating.
             ``VD = SAT(R_4(Cc(xn)))``, ``VD+1 = SAT(R_4(Cc(yn)))``
 VMAGPH      As VCVEC with Z = 0
-VCVEC       If X < 0, x0 = -16X, y0 = -16Y and z0 = 16Z + 2^35, else x0 = 16X,
-            y0 = 16Y and z0 = 16Z (Z unsigned). Circular, vectoring.
-            ``VD = SAT(R_5(Cc(xn)))``, ``VD+1 = R_4(zn) mod 2^32``, with no
-            saturation. When X = Y = 0, VD = 0 and VD+1 = Z
+VCVEC       If X' < 0, x0 = -16X', y0 = -16Y' and z0 = 16Z + 2^35, else
+            x0 = 16X', y0 = 16Y' and z0 = 16Z (Z unsigned). Circular,
+            vectoring. ``VD = SAT(R_(5+n)(Cc(xn)))``,
+            ``VD+1 = R_4(zn) mod 2^32``, with no saturation. When X = Y = 0,
+            VD = 0 and VD+1 = Z
 VHROT       x0 = 16X, y0 = 16Y, z0 = 16Z. Hyperbolic, rotating.
             ``VD = SAT(R_4(Ch(xn)))``, ``VD+1 = SAT(R_4(Ch(yn)))``
-VHVEC       If X < 0, x0 = -16X and y0 = -16Y, else x0 = 16X and y0 = 16Y.
-            z0 = 16Z. Hyperbolic, vectoring.
-            ``VD = SAT(R_4(Ch(xn)))``, ``VD+1 = SAT(R_4(zn))``
+VHVEC       If X' < 0, x0 = -16X' and y0 = -16Y', else x0 = 16X' and
+            y0 = 16Y'. z0 = 16Z. Hyperbolic, vectoring.
+            ``VD = SAT(R_(4+n)(Ch(xn)))``, ``VD+1 = SAT(R_4(zn))``
 VLROT       x0 = 16X, y0 = 16Y, z0 = 16Z. Linear, rotating.
             ``VD = X``, ``VD+1 = SAT(R_4(yn))``
 VLVEC       x0 and y0 as VHVEC, z0 = 16Z. Linear, vectoring.
