@@ -26,6 +26,13 @@ rtl/nvp_mac_alu.sv
 rtl/nvp_mac_round.sv
 rtl/nvp_mac_lane.sv
 rtl/nvp_mac.sv
+rtl/nvp_cordic_table_pkg.sv
+rtl/nvp_cordic_pkg.sv
+rtl/nvp_cordic_pre.sv
+rtl/nvp_cordic_iter.sv
+rtl/nvp_cordic_post.sv
+rtl/nvp_cordic_rotator.sv
+rtl/nvp_cordic.sv
 rtl/nvp_lsu_agen.sv
 rtl/nvp_lsu_check.sv
 rtl/nvp_lsu_bankq.sv

@@ -156,10 +156,12 @@ module nvp_top
   logic                                                                       loop_busy;
   logic                                                                       issue_busy;
   logic                                                                       mac_busy;
+  logic                                                                       rot_busy;
   logic                                                                       lsu_busy;
   logic                                                                       lsu_quiet;
   logic                                                                       trap_busy;
   logic                                                                       sat_set;
+  logic                                                                       rot_sat_set;
   logic                                                                       busy;
   logic                                                                       quiescent;
 
@@ -178,9 +180,9 @@ module nvp_top
       .rst_no(rst_n)
   );
 
-  assign busy = loop_busy || issue_busy || mac_busy || lsu_busy || trap_busy;
-  assign quiescent = lsu_quiet && !mac_busy && !issue_busy;
-  assign flags_set = {sat_set, 4'b0000};
+  assign busy = loop_busy || issue_busy || mac_busy || rot_busy || lsu_busy || trap_busy;
+  assign quiescent = lsu_quiet && !mac_busy && !rot_busy && !issue_busy;
+  assign flags_set = {sat_set || rot_sat_set, 4'b0000};
 
   nvp_cmdq u_cmdq (
       .clk_i             (clk_i),
@@ -356,20 +358,33 @@ module nvp_top
       .busy_o      (lsu_busy)
   );
 
-  // binary32, rotator and permute units are not built yet
+  nvp_cordic #(
+      .Lanes(Lanes)
+  ) u_cordic (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .opnd_valid_i(opnd_valid[NVP_FU_ROT]),
+      .opnd_grp_i  (opnd_grp[NVP_FU_ROT]),
+      .opnd_data_i (opnd_data[NVP_FU_ROT]),
+      .opnd_ready_o(opnd_ready[NVP_FU_ROT]),
+      .wrreq_o     (wrreq[NVP_WP_ROT1:NVP_WP_ROT0]),
+      .wr_data_o   (wr_data[NVP_WP_ROT1:NVP_WP_ROT0]),
+      .wr_gnt_i    (wr_gnt[NVP_WP_ROT1:NVP_WP_ROT0]),
+      .horizon_i   (horizon),
+      .squash_i    (squash),
+      .done_o      (done[NVP_DP_ROT]),
+      .sat_set_o   (rot_sat_set),
+      .busy_o      (rot_busy)
+  );
+
+  // binary32 and permute units are not built yet
   assign opnd_ready[NVP_FU_FMA] = 1'b0;
-  assign opnd_ready[NVP_FU_ROT] = 1'b0;
   assign opnd_ready[NVP_FU_PERM] = 1'b0;
   assign wrreq[NVP_WP_FMA] = '0;
-  assign wrreq[NVP_WP_ROT0] = '0;
-  assign wrreq[NVP_WP_ROT1] = '0;
   assign wrreq[NVP_WP_PERM] = '0;
   assign wr_data[NVP_WP_FMA] = '0;
-  assign wr_data[NVP_WP_ROT0] = '0;
-  assign wr_data[NVP_WP_ROT1] = '0;
   assign wr_data[NVP_WP_PERM] = '0;
   assign done[NVP_DP_FMA] = '0;
-  assign done[NVP_DP_ROT] = '0;
   assign done[NVP_DP_PERM] = '0;
   assign clear[NVP_CP_FMA] = '0;
 
