@@ -508,7 +508,7 @@ FUNC        Effect on element i
 Results are rounded to nearest and saturated to Q31, and the saturation flag is
 set when that changes a value. VLN of x at or below 0 and VEXP of x above 0
 also set it. Rotation by index and by angle (VROTK, VROTA, VCROT) stays within
-``2^-27 * |v| + 2^-31`` of the exact result, where ``|v| = sqrt(x^2 + y^2)``,
+``2^-27 * |v| + 2^-30`` of the exact result, where ``|v| = sqrt(x^2 + y^2)``,
 and every circular result within 2^-24 of full scale (of a turn, for an angle),
 which is the customer's acceptance limit. The tighter bound is needed because
 the ten stages of a 1,024-point FFT add up the twiddle error. The rotator takes
