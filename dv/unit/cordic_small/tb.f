@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/nvp_pkg.sv
+rtl/nvp_cordic_table_pkg.sv
+rtl/nvp_cordic_pkg.sv
+rtl/nvp_cordic_pre.sv
+rtl/nvp_cordic_iter.sv
+rtl/nvp_cordic_post.sv
+rtl/nvp_cordic_rotator.sv
+dv/unit/cordic_small/tb_cordic_small.sv
