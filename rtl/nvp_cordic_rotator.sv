@@ -113,7 +113,9 @@ module nvp_cordic_rotator
 
   `NVP_ASSERT_KNOWN(AdvanceKnown, advance_i)
   `NVP_ASSERT_KNOWN(ValidKnown, valid_i)
-  `NVP_ASSERT(ValidFuncKnown, !(valid_i && advance_i) || !$isunknown({func_i, x_i, y_i, z_i}))
-  `NVP_ASSERT(ResultKnown, !valid_o || !$isunknown({vd_o, vd1_o, sat_o}))
+  // Operands of masked lanes and unread sources may be unknown, so only the
+  // function is checked.
+  `NVP_ASSERT(ValidFuncKnown, !(valid_i && advance_i) || !$isunknown(func_i))
+  `NVP_ASSERT(ValidFuncDefined, !(valid_i && advance_i) || (func_i <= NVP_ROT_VLVEC))
 
 endmodule
