@@ -41,7 +41,7 @@ nvp_vrf      Four banks per lane, age-ordered read and write arbiters, operand
 nvp_mac      Q31 and Q15-pair multiply-accumulate with 80-bit accumulators,
              fixed-point arithmetic and logic
 nvp_fma      binary32 fused multiply-add (not built yet)
-nvp_cordic   Four pipelined rotators (not built yet)
+nvp_cordic   Four pipelined rotators, each serving two lanes
 nvp_perm     Slides, reductions, interleave, butterfly exchange (not built yet)
 nvp_lsu      Address generation, whole-group checks, bank queues, store buffer
 nvp_tcm      16 word-interleaved banks and the AXI slot

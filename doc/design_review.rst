@@ -55,7 +55,7 @@ test does not exist yet says so.
      - Medium
      - A rotator that only meets 2^-24 gives a 1,024-point FFT 113 to 117 dB
      - Rotation by index must reach 2^-27 of the input magnitude
-     - Not built yet (rotator)
+     - ``unit-cordic`` and ``unit-cordic_small`` (every rotation within 2^-27 of the input magnitude plus 2^-30). The FFT SNR case is not built yet
    * - R9
      - Medium
      - A binary32 stream beside a MAC stream needs five reads per cycle

@@ -81,6 +81,10 @@ read_slang) are taken from the machine.
   behind the horizon (nvp_trap, commit side).
 - Q31 and Q15-pair multiply-accumulate with 80-bit accumulators, fixed-point
   arithmetic, all four rounding modes and saturation (nvp_mac).
+- Four pipelined CORDIC rotators in circular, hyperbolic and linear mode,
+  rotating or vectoring: rotation by twiddle index and by angle, magnitude and
+  phase, ln and exp, and the raw modes, one group every two cycles
+  (nvp_cordic).
 - Unit-stride, strided, circular and indexed loads and stores with whole-group
   checks, per-bank queues, store buffer and the 16-bank TCM with its AXI slot
   (nvp_lsu, nvp_tcm).
@@ -93,6 +97,7 @@ read_slang) are taken from the machine.
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
 | Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
+| Rotation by index and by angle, worst error against double precision | 3.9 units of 2^-31 | 2^-27 of the input magnitude plus 2^-30 (16 units at full scale) | `make test` (unit-cordic, unit-cordic_small) |
 | Unit, top-level and model tests | 39 passed, 0 failed | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
 
@@ -101,8 +106,11 @@ read_slang) are taken from the machine.
 Each line is a test that fails, a target that is missed, or a feature that is
 not built yet.
 
-- nvp_fma, nvp_cordic and nvp_perm are not built. Their instructions decode,
-  but dispatching one stops the unit.
+- nvp_fma and nvp_perm are not built. Their instructions decode, but
+  dispatching one stops the unit.
+- The reference model and the top-level tests do not run rotator
+  instructions yet. unit-cordic checks the rotator against double precision
+  within tolerances, not bit for bit.
 - Trap taking, resume, host interrupts (``irq_req_i`` is ignored), debug halt
   and ABORT are not built. A protection fault or watchpoint hit stops the unit
   at the faulting load or store instead of trapping.
@@ -119,6 +127,8 @@ not built yet.
 - Coverage, formal proofs, synthesis, timing and layout have not been run.
   A rough single-lane timing estimate, made by hand and not by a make target,
   found the MAC's accumulate and round stages over the 15.6 ns period.
+  The rotator's stages (two 38-bit iterations each, and a leading-sign count
+  with a 32-bit shift in its first stage) have not been estimated.
 - Verilator ``-Wall`` lints the simulation build only. The PDK's macro models
   do not lint cleanly, so the shipped build with the macros is linted by slang
   (macros as unknown modules) and elaborated by Yosys (macros as Liberty black
