@@ -42,7 +42,7 @@ nvp_mac      Q31 and Q15-pair multiply-accumulate with 80-bit accumulators,
              fixed-point arithmetic and logic
 nvp_fma      binary32 fused multiply-add, add, multiply, compares, min, max
              and Q31 conversions
-nvp_cordic   Four pipelined rotators (not built yet)
+nvp_cordic   Four pipelined rotators, each serving two lanes
 nvp_perm     Slides, reductions, interleave, butterfly exchange (not built yet)
 nvp_lsu      Address generation, whole-group checks, bank queues, store buffer
 nvp_tcm      16 word-interleaved banks and the AXI slot

@@ -43,8 +43,8 @@ Documents:
 | `rtl/` | The design, one module per file, listed in `rtl/nvp.f` |
 | `dv/unit/` | Unit testbenches, one folder per unit |
 | `dv/top/` | The top-level Verilator harness |
-| `dv/model/` | The C++ reference model, its self-test and the softfloatpy vector script |
-| `dv/programs/` | Instruction encoder, FIR and biquad kernels, directed, binary32 and random programs, accuracy scripts |
+| `dv/model/` | The C++ reference model and its self-test |
+| `dv/programs/` | Instruction encoder, FIR, directed and random programs, FIR accuracy script |
 | `dv/mutants/` | The mutant table and the scripts that draw and run it |
 | `syn/` | Yosys elaboration script |
 | `sw/` | Register header |
@@ -59,8 +59,8 @@ make test      # unit and top-level tests; closes with "N passed, N failed"
 make mutants   # the mutant table (dv/mutants/mutants.tsv) against the unit tests
 ```
 
-`bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
-`build/venv`) and runs lint, elab, mutants and test. The full run took 10 to 15 minutes on
+`bash .ci/run` installs what these use (numpy and scipy into `build/venv`) and
+runs lint, elab, mutants and test. The full run took 10 to 15 minutes on
 eight cores. The EDA tools (Verilator 5.052, slang, Yosys with
 read_slang) are taken from the machine.
 
@@ -81,16 +81,15 @@ read_slang) are taken from the machine.
   behind the horizon (nvp_trap, commit side).
 - Q31 and Q15-pair multiply-accumulate with 80-bit accumulators, fixed-point
   arithmetic, all four rounding modes and saturation (nvp_mac).
+- Four pipelined CORDIC rotators in circular, hyperbolic and linear mode,
+  rotating or vectoring: rotation by twiddle index and by angle, magnitude and
+  phase, ln and exp, and the raw modes, one group every two cycles
+  (nvp_cordic).
 - Unit-stride, strided, circular and indexed loads and stores with whole-group
   checks, per-bank queues, store buffer and the 16-bank TCM with its AXI slot
   (nvp_lsu, nvp_tcm).
 - A Q31 FIR with 256 taps on 64-sample blocks across 64 channels, bit-exact
   to the reference model.
-- An eight-section Q31 biquad cascade on 64-sample blocks across 64 channels,
-  bit-exact to the reference model.
-- Directed and random programs that chain binary32, Q15 and Q31 instructions
-  with loads, stores and mode changes in flight, bit-exact to the reference
-  model with its FLAGS.
 
 ## Measured results
 
@@ -98,9 +97,8 @@ read_slang) are taken from the machine.
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
 | Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
-| Q31 biquad cascade (8 DF2T sections) output against scipy.signal.sosfilt in double precision | 139.80 dB SNR, worst error 2.66 LSB | 3 dB below the noise of its Q31 roundings (139.73 dB), worst error under the bound from the same roundings (18.30 LSB) | `make test` (biquad-accuracy) |
-| Q31 biquad cascade, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 92.7% (20,480 of 22,092 cycles) | at least 85% | `make test` (top-level case biquad, testbench measurement, because the utilization counters are not built) |
-| Unit, top-level and model tests | 52 passed, 0 failed, 2 known failures | all pass | `make test` |
+| Rotation by index and by angle, worst error against double precision | 3.9 units of 2^-31 | 2^-27 of the input magnitude plus 2^-30 (16 units at full scale) | `make test` (unit-cordic, unit-cordic_small) |
+| Unit, top-level and model tests | 41 passed, 0 failed | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
 
 ## Known issues
@@ -108,8 +106,11 @@ read_slang) are taken from the machine.
 Each line is a test that fails, a target that is missed, or a feature that is
 not built yet.
 
-- nvp_fma, nvp_cordic and nvp_perm are not built. Their instructions decode,
-  but dispatching one stops the unit.
+- nvp_fma and nvp_perm are not built. Their instructions decode, but
+  dispatching one stops the unit.
+- The reference model and the top-level tests do not run rotator
+  instructions yet. unit-cordic checks the rotator against double precision
+  within tolerances, not bit for bit.
 - Trap taking, resume, host interrupts (``irq_req_i`` is ignored), debug halt
   and ABORT are not built. A protection fault or watchpoint hit stops the unit
   at the faulting load or store instead of trapping.
@@ -118,22 +119,16 @@ not built yet.
 - The utilization counters are not built and read as 0.
 - VMVS takes a result slot that is never filled, because the permute unit is
   not built.
-- The FFT is not written, because its units are not built. The biquad kernel
-  takes coefficients in [-1, 1) only, so equalizer sections with ``a1`` near
-  -2 need a scaled form that is not written.
-- fp_trap_overflow and fp_trap_invalid fail: an enabled binary32 exception
-  stops the unit with the groups below the trapping one written, but the
-  lanes below the trap element in its own group are not, because trap taking
-  is not built.
-- The random mixed-format programs end with every sticky flag set, so their
-  final FLAGS check tells little. The directed binary32 cases check FLAGS one
-  case at a time.
+- The biquad kernel, the FFT and the mixed-format programs are not written,
+  because their units are not built.
 - Mutant M05 (a loop bound in the scoreboard read one bit past the end of
   its input) survives and is waived. The extra read is X, so the mutant cannot
   change anything in simulation. It has not been proved equivalent with eqy.
 - Coverage, formal proofs, synthesis, timing and layout have not been run.
   A rough single-lane timing estimate, made by hand and not by a make target,
   found the MAC's accumulate and round stages over the 15.6 ns period.
+  The rotator's stages (two 38-bit iterations each, and a leading-sign count
+  with a 32-bit shift in its first stage) have not been estimated.
 - Verilator ``-Wall`` lints the simulation build only. The PDK's macro models
   do not lint cleanly, so the shipped build with the macros is linted by slang
   (macros as unknown modules) and elaborated by Yosys (macros as Liberty black
