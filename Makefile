@@ -60,10 +60,12 @@ units: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/Vtb)
 -include dv/top/top.mk
 
 # Reference model self-test
-MODEL_SRC := dv/model/nvp_model.cpp dv/programs/programs.cpp dv/programs/random_program.cpp
-$(BUILD)/model/test_model: $(MODEL_SRC) dv/model/test_model.cpp $(wildcard dv/model/*.h dv/programs/*.h)
+MODEL_SRC := dv/model/nvp_model.cpp dv/programs/programs.cpp dv/programs/random_program.cpp \
+  $(MODEL_UNITS_SRC)
+MODEL_TEST_SRC := dv/model/test_model.cpp dv/model/test_model_perm.cpp
+$(BUILD)/model/test_model: $(MODEL_SRC) $(MODEL_TEST_SRC) $(wildcard dv/model/*.h dv/programs/*.h)
 	@mkdir -p $(@D)
-	g++ -O2 -std=c++17 -Idv/model -Idv/programs $(MODEL_SRC) dv/model/test_model.cpp -o $@
+	g++ -O2 -std=c++17 -Idv/model -Idv/programs $(MODEL_SRC) $(MODEL_TEST_SRC) -o $@
 
 model-test: $(BUILD)/model/test_model
 	@$< $(BUILD)/model > $(BUILD)/model/run.log 2>&1; rc=$$?; \

@@ -1,5 +1,6 @@
 // Instruction-level reference model of Nyssa-VPU
 #include "nvp_model.h"
+#include "nvp_model_units.h"
 
 #include <cstdio>
 #include <cstdlib>
@@ -193,6 +194,7 @@ struct Model::Impl {
   void run_ctrl(const Fields& f, const Command& command, int position);
   void run_mac(const Fields& f, const Command& command);
   bool run_lsu(const Fields& f, const Command& command);
+  UnitState unit_state() { return UnitState{vregs, vreg_written, mode, flags, results}; }
   uint32_t readout(i128 x, const Fields& f, int width, int fraction);
   uint32_t saturate(int64_t x, bool sat, int width);
   uint32_t mac_lane(const Fields& f, uint32_t a, uint32_t b, uint32_t c, i128& acc_value,
@@ -526,6 +528,11 @@ bool Model::Impl::step(Committed& out) {
       case kLsu:
         if (!run_lsu(f, command)) return false;
         break;
+      case kPerm: {
+        UnitState state = unit_state();
+        run_permute(state, command);
+        break;
+      }
       default:
         std::fprintf(stderr,
                      "nvp model: unit %u function %u is not supported (binary32, rotator and "

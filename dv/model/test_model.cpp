@@ -10,6 +10,7 @@
 #include "nvp_asm.h"
 #include "nvp_model.h"
 #include "programs.h"
+#include "test_model_units.h"
 
 using namespace nvp;
 
@@ -872,6 +873,7 @@ int main(int argc, char** argv) {
   test_directed();
   test_random();
   test_fir(folder);
+  failures += test_permute();
   std::printf("%d checks, %d failures\n", checks, failures);
   if (failures) return 1;
   std::printf("TEST PASSED\n");

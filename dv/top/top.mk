@@ -17,8 +17,11 @@ TOP_TESTS := fir \
 TOP_EXTRA := file random
 
 TOP_SV := dv/top/top.vlt dv/top/tb_top.sv
+# Permute and rotator parts of the model, their programs and random items
+MODEL_UNITS_SRC := dv/model/nvp_model_perm.cpp
+
 TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/model/nvp_model.cpp \
-  dv/programs/programs.cpp dv/programs/random_program.cpp
+  dv/programs/programs.cpp dv/programs/random_program.cpp $(MODEL_UNITS_SRC)
 TOP_INCLUDES := -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/programs
 TOP_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --build-jobs 4 \

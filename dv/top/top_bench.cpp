@@ -75,6 +75,12 @@ bool defined_control(const nvp::Command& command) {
   return func != 2 || (vl != 0 && vl <= 64);
 }
 
+// VMVS, the one result outside the control unit
+bool returns_element(const nvp::Command& command) {
+  return field(command.instr, 61, 3) == 4 && field(command.instr, 56, 5) == 10 &&
+         field(command.instr, 28, 2) < 2 && field(command.instr, 12, 2) != 3;
+}
+
 // How many results each command produces over the whole program, from the
 // loop nesting rules (a rejected LOOP runs its body as plain instructions)
 std::vector<uint32_t> result_counts(const std::vector<nvp::Command>& commands) {
@@ -95,7 +101,8 @@ std::vector<uint32_t> result_counts(const std::vector<nvp::Command>& commands) {
     const nvp::Command& command = commands[index];
     const bool control = defined_control(command);
     const uint64_t func = field(command.instr, 56, 5);
-    counts.push_back(control && (func == 6 || func == 7) ? static_cast<uint32_t>(times) : 0);
+    const bool returns = control ? (func == 6 || func == 7) : returns_element(command);
+    counts.push_back(returns ? static_cast<uint32_t>(times) : 0);
 
     if (control && func == 1) {
       const size_t last = index + field(command.instr, 0, 7);

@@ -1,0 +1,184 @@
+// Self-test of the model's permute instructions
+#include "test_model_units.h"
+
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "nvp_asm_vector.h"
+#include "nvp_model.h"
+
+namespace nvp {
+
+namespace {
+
+int failures = 0;
+int checks = 0;
+
+void check_eq(uint64_t got, uint64_t expected, const std::string& what) {
+  ++checks;
+  if (got != expected) {
+    ++failures;
+    std::printf("FAIL %s: got 0x%llx, expected 0x%llx\n", what.c_str(),
+                static_cast<unsigned long long>(got), static_cast<unsigned long long>(expected));
+  }
+}
+
+std::vector<uint32_t> run(Model& model, const std::vector<Command>& commands) {
+  for (const auto& command : commands) model.push(command);
+  Committed committed;
+  while (model.commit(committed)) {
+  }
+  std::vector<uint32_t> results;
+  uint32_t value;
+  while (model.pop_result(value)) results.push_back(value);
+  return results;
+}
+
+void check_vector(const Model& model, uint32_t reg, const std::vector<uint32_t>& expected,
+                  const std::string& what) {
+  for (size_t i = 0; i < expected.size(); ++i) {
+    check_eq(model.vreg(static_cast<int>(reg), static_cast<int>(i)), expected[i],
+             what + " element " + std::to_string(i));
+  }
+}
+
+// v1 = 10, 11, ... and v2 = 20, 21, ..., every other register 0xdead0000 + element
+Model& numbered(Model& model) {
+  for (int reg = 0; reg < kRegs; ++reg) {
+    for (int i = 0; i < kElems; ++i) model.set_vreg(reg, i, 0xdead0000u + i);
+  }
+  for (int i = 0; i < kElems; ++i) {
+    model.set_vreg(1, i, 10 + i);
+    model.set_vreg(2, i, 20 + i);
+  }
+  return model;
+}
+
+void test_slides() {
+  Model model;
+  numbered(model);
+  PermOptions by_scalar;
+  by_scalar.src = kSrcScalar;
+  by_scalar.scalar0 = 0x83;
+  run(model, {setvl(8), perm(kVslup, 3, 1, 2, 3), perm(kVsldn, 4, 1, 2, 3),
+              perm(kVslup, 5, 1, 2, 0, by_scalar), perm(kVsldn, 6, 1, 2, 9),
+              perm(kVslup, 7, 1, 2, 0), perm(kVsldn, 8, 1, 2, 8)});
+  check_vector(model, 3, {25, 26, 27, 10, 11, 12, 13, 14, 0xdead0008}, "vslup 3");
+  check_vector(model, 4, {13, 14, 15, 16, 17, 20, 21, 22, 0xdead0008}, "vsldn 3");
+  check_vector(model, 5, {25, 26, 27, 10, 11, 12, 13, 14}, "vslup by S0[6:0]");
+  check_vector(model, 6, {20, 21, 22, 23, 24, 25, 26, 27}, "vsldn above VL acts as VL");
+  check_vector(model, 7, {10, 11, 12, 13, 14, 15, 16, 17}, "vslup 0");
+  check_vector(model, 8, {20, 21, 22, 23, 24, 25, 26, 27}, "vsldn by VL");
+
+  // A slide onto its own source reads the whole source first
+  Model own;
+  numbered(own);
+  run(own, {setvl(8), perm(kVsldn, 1, 1, 1, 1), perm(kVslup, 2, 2, 2, 2)});
+  check_vector(own, 1, {11, 12, 13, 14, 15, 16, 17, 10}, "vsldn onto its source");
+  check_vector(own, 2, {26, 27, 20, 21, 22, 23, 24, 25}, "vslup onto its source");
+}
+
+void test_reductions() {
+  Model model;
+  numbered(model);
+  const std::vector<uint32_t> mixed = {5, 0xfffffff0, 0x7ffffff0, 0x80000010, 7, 0xffffffff};
+  for (size_t i = 0; i < mixed.size(); ++i) model.set_vreg(9, static_cast<int>(i), mixed[i]);
+  model.set_vreg(10, 0, 0x7fff0004);
+  model.set_vreg(10, 1, 0x00020003);
+  model.set_vreg(11, 0, 0x80000001);
+  model.set_vreg(11, 1, 0x8000ffff);
+  model.set_vreg(11, 2, 0x00018000);
+  PermOptions wrap;
+  wrap.sat = 0;
+  PermOptions q15;
+  q15.q15 = true;
+  PermOptions q15_wrap = q15;
+  q15_wrap.sat = 0;
+  run(model, {setvl(8), perm(kVredsum, 3, 1, 0, 0), setvl(6), perm(kVredmax, 4, 9, 0, 0),
+              perm(kVredmin, 5, 9, 0, 0), setvl(2), perm(kVredsum, 6, 10, 0, 0, q15),
+              perm(kVredsum, 7, 10, 0, 0, q15_wrap), setvl(3), perm(kVredsum, 8, 11, 0, 0, q15),
+              perm(kVredsum, 12, 11, 0, 0, q15_wrap)});
+  check_vector(model, 3, {108, 108, 108, 108, 108, 108, 108, 108, 0xdead0008}, "vredsum");
+  check_vector(model, 4, {0x7ffffff0, 0x7ffffff0, 0x7ffffff0, 0x7ffffff0, 0x7ffffff0,
+                          0x7ffffff0, 0xdead0006},
+               "vredmax");
+  check_vector(model, 5, {0x80000010, 0x80000010, 0x80000010, 0x80000010, 0x80000010,
+                          0x80000010, 0xdead0006},
+               "vredmin");
+  check_vector(model, 6, {0x7fff0007, 0x7fff0007}, "vredsum q15 saturates the high half");
+  check_vector(model, 7, {0x80010007, 0x80010007}, "vredsum q15 wraps the high half");
+  check_vector(model, 8, {0x80008000, 0x80008000, 0x80008000}, "vredsum q15 low half -2^15");
+  check_vector(model, 12, {0x00018000, 0x00018000, 0x00018000}, "vredsum q15 wrap");
+  check_eq(model.flag_bits(), kFlagSaturation, "q15 sum sets the saturation flag");
+
+  // Q31 sums past full scale
+  Model big;
+  for (int i = 0; i < 4; ++i) {
+    big.set_vreg(1, i, 0x7fffffff);
+    big.set_vreg(2, i, 0x80000000);
+  }
+  run(big, {setvl(4), perm(kVredsum, 3, 1, 0, 0, wrap), perm(kVredsum, 4, 2, 0, 0, wrap)});
+  check_eq(big.vreg(3, 0), 0xfffffffc, "vredsum wraps 4 * max");
+  check_eq(big.vreg(4, 0), 0, "vredsum wraps 4 * min");
+  check_eq(big.flag_bits(), 0, "wrap sets no flag");
+  run(big, {perm(kVredsum, 3, 1, 0, 0), perm(kVredsum, 4, 2, 0, 0)});
+  check_eq(big.vreg(3, 0), 0x7fffffff, "vredsum saturates 4 * max");
+  check_eq(big.vreg(4, 0), 0x80000000, "vredsum saturates 4 * min");
+  check_eq(big.flag_bits(), kFlagSaturation, "saturated sum sets the flag");
+}
+
+void test_exchange() {
+  Model model;
+  numbered(model);
+  run(model, {setvl(8), perm(kVzip, 3, 1, 2, 0), perm(kVunzip, 5, 3, 4, 0), vbfly(7, 1, 2, 1),
+              vbfly(9, 7, 8, 1), setvl(64), vbfly(11, 1, 2, 5), setvl(8), vbfly(13, 1, 2, 0)});
+  check_vector(model, 3, {10, 20, 11, 21, 12, 22, 13, 23, 0xdead0008}, "vzip low");
+  check_vector(model, 4, {14, 24, 15, 25, 16, 26, 17, 27, 0xdead0008}, "vzip high");
+  check_vector(model, 5, {10, 11, 12, 13, 14, 15, 16, 17}, "vunzip even");
+  check_vector(model, 6, {20, 21, 22, 23, 24, 25, 26, 27}, "vunzip odd");
+  check_vector(model, 7, {10, 11, 20, 21, 14, 15, 24, 25}, "vbfly 2 first");
+  check_vector(model, 8, {12, 13, 22, 23, 16, 17, 26, 27}, "vbfly 2 second");
+  check_vector(model, 9, {10, 11, 12, 13, 14, 15, 16, 17}, "vbfly twice first");
+  check_vector(model, 10, {20, 21, 22, 23, 24, 25, 26, 27}, "vbfly twice second");
+  check_eq(model.vreg(11, 0), 10, "vbfly 32 element 0");
+  check_eq(model.vreg(11, 32), 20, "vbfly 32 element 32");
+  check_eq(model.vreg(12, 0), 42, "vbfly 32 second element 0");
+  check_eq(model.vreg(12, 63), 83, "vbfly 32 second element 63");
+  check_vector(model, 13, {10, 20, 12, 22, 14, 24, 16, 26}, "vbfly 1 first");
+  check_vector(model, 14, {11, 21, 13, 23, 15, 25, 17, 27}, "vbfly 1 second");
+}
+
+void test_moves() {
+  Model model;
+  numbered(model);
+  const std::vector<uint32_t> results =
+      run(model, {setvl(8), perm(kVmv, 3, 1, 0, 0), vsplat(4, 0x12345678), vins(5, 1, 6, 0xabc),
+                  vins(6, 1, 9, 0xabc), vmvs(1, 5), vmvs(2, 63), vmvs(1, 0x45)});
+  check_vector(model, 3, {10, 11, 12, 13, 14, 15, 16, 17, 0xdead0008}, "vmv");
+  check_vector(model, 4, std::vector<uint32_t>(8, 0x12345678), "vsplat");
+  check_eq(model.vreg(4, 8), 0xdead0008, "vsplat stops at VL");
+  check_vector(model, 5, {10, 11, 12, 13, 14, 15, 0xabc, 17, 0xdead0008}, "vins");
+  check_vector(model, 6, {10, 11, 12, 13, 14, 15, 16, 17, 0xdead0008}, "vins above VL");
+  check_eq(results.size(), 3, "vmvs result count");
+  if (results.size() == 3) {
+    check_eq(results[0], 15, "vmvs element 5");
+    check_eq(results[1], 83, "vmvs element 63 above VL");
+    check_eq(results[2], 15, "vmvs takes IMM[5:0]");
+  }
+}
+
+}  // namespace
+
+int test_permute() {
+  test_slides();
+  test_reductions();
+  test_exchange();
+  test_moves();
+  std::printf("permute: %d checks, %d failures\n", checks, failures);
+  return failures;
+}
+
+}  // namespace nvp
