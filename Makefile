@@ -62,7 +62,7 @@ units: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/Vtb)
 # Reference model self-test
 MODEL_SRC := dv/model/nvp_model.cpp dv/programs/programs.cpp dv/programs/random_program.cpp \
   $(MODEL_UNITS_SRC)
-MODEL_TEST_SRC := dv/model/test_model.cpp dv/model/test_model_perm.cpp
+MODEL_TEST_SRC := dv/model/test_model.cpp dv/model/test_model_perm.cpp dv/model/test_model_rot.cpp
 $(BUILD)/model/test_model: $(MODEL_SRC) $(MODEL_TEST_SRC) $(wildcard dv/model/*.h dv/programs/*.h)
 	@mkdir -p $(@D)
 	g++ -O2 -std=c++17 -Idv/model -Idv/programs $(MODEL_SRC) $(MODEL_TEST_SRC) -o $@
@@ -72,16 +72,45 @@ model-test: $(BUILD)/model/test_model
 	  if [ $$rc -eq 0 ] && grep -q "TEST PASSED" $(BUILD)/model/run.log; then echo "PASS model-test"; \
 	  else tail -5 $(BUILD)/model/run.log; echo "FAIL model-test"; exit 1; fi
 
+# The model's rotator against double precision
+$(BUILD)/model/rotator_accuracy: dv/model/rotator_accuracy.cpp $(MODEL_SRC) $(wildcard dv/model/*.h dv/programs/*.h)
+	@mkdir -p $(@D)
+	g++ -O2 -std=c++17 -Idv/model -Idv/programs $(MODEL_SRC) dv/model/rotator_accuracy.cpp -o $@
+
+rotator-accuracy: $(BUILD)/model/rotator_accuracy
+	@$< > $(BUILD)/model/rotator_accuracy.log 2>&1; rc=$$?; grep -E '^V|FAIL' $(BUILD)/model/rotator_accuracy.log; \
+	  if [ $$rc -eq 0 ] && grep -q "TEST PASSED" $(BUILD)/model/rotator_accuracy.log; then echo "PASS rotator-accuracy"; \
+	  else echo "FAIL rotator-accuracy"; exit 1; fi
+
 # Accuracy of the design's FIR output (written by the top-level fir case)
 fir-accuracy:
 	@$(PYTHON) dv/programs/fir_accuracy.py $(TOP_BUILD) > $(TOP_BUILD)/fir_accuracy.log 2>&1; rc=$$?; \
 	  cat $(TOP_BUILD)/fir_accuracy.log; \
 	  if [ $$rc -eq 0 ]; then echo "PASS fir-accuracy"; else echo "FAIL fir-accuracy"; exit 1; fi
 
+# Accuracy of the FFT and polar programs against NumPy, on the design's output
+# (written by the top-level cases) and on the model's (written by model-test)
+SPECTRAL_TOP_CHECKS := fft-accuracy polar-accuracy
+SPECTRAL_CHECKS := $(SPECTRAL_TOP_CHECKS) rotator-accuracy fft-accuracy-model polar-accuracy-model
+.PHONY: $(SPECTRAL_CHECKS)
+define accuracy
+	@$(PYTHON) dv/programs/$(1) $(2) > $(2)/$@.log 2>&1; rc=$$?; cat $(2)/$@.log; \
+	  if [ $$rc -eq 0 ]; then echo "PASS $@"; else echo "FAIL $@"; exit 1; fi
+endef
+fft-accuracy:
+	$(call accuracy,fft_accuracy.py,$(TOP_BUILD))
+polar-accuracy:
+	$(call accuracy,polar_accuracy.py,$(TOP_BUILD))
+fft-accuracy-model:
+	$(call accuracy,fft_accuracy.py,$(BUILD)/model)
+polar-accuracy-model:
+	$(call accuracy,polar_accuracy.py,$(BUILD)/model)
+
 # All tests; prints one PASS or FAIL line per test and a closing count
 test:
 	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory -j$(JOBS) -k units $(TOP_BUILD) $(BUILD)/model/test_model > $(BUILD)/test-build.log 2>&1 || true
+	@$(MAKE) --no-print-directory -j$(JOBS) -k units $(TOP_BUILD) $(BUILD)/model/test_model \
+	  $(BUILD)/model/rotator_accuracy > $(BUILD)/test-build.log 2>&1 || true
 	@rm -f $(BUILD)/test-results.txt; \
 	for t in $(UNIT_TESTS); do $(MAKE) --no-print-directory -s unit-$$t 2>&1 | grep -E '^(PASS|FAIL) ' >> $(BUILD)/test-results.txt \
 	  || echo "FAIL unit-$$t" >> $(BUILD)/test-results.txt; done; \
@@ -89,9 +118,14 @@ test:
 	  grep -E '^(PASS|FAIL) ' $(BUILD)/test-top.log >> $(BUILD)/test-results.txt; \
 	  if [ $$rc -ne 0 ] && ! grep -q '^FAIL ' $(BUILD)/test-top.log; then echo "FAIL test-top (did not run)" >> $(BUILD)/test-results.txt; fi; \
 	  $(MAKE) --no-print-directory -s fir-accuracy 2>&1 | grep -E '^(PASS|FAIL) ' >> $(BUILD)/test-results.txt \
-	    || echo "FAIL fir-accuracy" >> $(BUILD)/test-results.txt; fi; \
+	    || echo "FAIL fir-accuracy" >> $(BUILD)/test-results.txt; \
+	  for t in $(SPECTRAL_TOP_CHECKS); do $(MAKE) --no-print-directory -s $$t 2>&1 | grep -E '^(PASS|FAIL) ' \
+	    >> $(BUILD)/test-results.txt || echo "FAIL $$t" >> $(BUILD)/test-results.txt; done; fi; \
 	$(MAKE) --no-print-directory -s model-test 2>&1 | grep -E '^(PASS|FAIL) ' >> $(BUILD)/test-results.txt \
 	  || echo "FAIL model-test" >> $(BUILD)/test-results.txt; \
+	for t in $(filter-out $(SPECTRAL_TOP_CHECKS),$(SPECTRAL_CHECKS)); do \
+	  $(MAKE) --no-print-directory -s $$t 2>&1 | grep -E '^(PASS|FAIL) ' >> $(BUILD)/test-results.txt \
+	    || echo "FAIL $$t" >> $(BUILD)/test-results.txt; done; \
 	known=" $(KNOWN_FAILURES) "; pass=0; fail=0; xfail=0; \
 	while read -r verdict name rest; do \
 	  if [ "$$verdict" = PASS ]; then pass=$$((pass+1)); echo "PASS $$name"; \

@@ -528,6 +528,11 @@ bool Model::Impl::step(Committed& out) {
       case kLsu:
         if (!run_lsu(f, command)) return false;
         break;
+      case kRot: {
+        UnitState state = unit_state();
+        run_rotator(state, command);
+        break;
+      }
       case kPerm: {
         UnitState state = unit_state();
         run_permute(state, command);

@@ -23,6 +23,11 @@ struct UnitState {
   }
 };
 
+void run_rotator(UnitState& state, const Command& command);
+// Rotator constants for the self-test: table 0 circular angle, 1 hyperbolic angle and
+// 2 hyperbolic shift of a step, 3 and 4 the circular and hyperbolic gain compensation as
+// multiples of 2^-35
+int64_t rotator_constant(int table, int step);
 void run_permute(UnitState& state, const Command& command);
 
 }  // namespace nvp

@@ -874,6 +874,7 @@ int main(int argc, char** argv) {
   test_random();
   test_fir(folder);
   failures += test_permute();
+  failures += test_rotator(folder);
   std::printf("%d checks, %d failures\n", checks, failures);
   if (failures) return 1;
   std::printf("TEST PASSED\n");

@@ -6,5 +6,7 @@
 namespace nvp {
 
 int test_permute();
+// Writes the FFT and polar programs' output into folder for the accuracy scripts
+int test_rotator(const std::string& folder);
 
 }  // namespace nvp

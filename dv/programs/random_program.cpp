@@ -1,6 +1,7 @@
 // Legal random main-path programs
 #include <algorithm>
 #include <array>
+#include <memory>
 #include <utility>
 #include <random>
 #include <string>
@@ -8,6 +9,7 @@
 
 #include "nvp_asm.h"
 #include "programs.h"
+#include "random_vector.h"
 
 namespace nvp {
 
@@ -26,7 +28,9 @@ constexpr int kCircularRegs = 4;     // a0 to a3 are circular, a4 to a7 linear
 
 class Generator {
  public:
-  explicit Generator(uint32_t seed) : random_(seed) {}
+  explicit Generator(uint32_t seed, bool vector_units = false) : random_(seed) {
+    if (vector_units) vector_items_ = std::make_unique<VectorItems>(random_, kIndexRegs);
+  }
 
   Program build(uint32_t seed, int items);
 
@@ -56,6 +60,7 @@ class Generator {
 
   std::mt19937 random_;
   std::array<Pointer, kAregs> pointers_{};
+  std::unique_ptr<VectorItems> vector_items_;
 };
 
 uint32_t Generator::element_value() {
@@ -199,6 +204,10 @@ void Generator::address_instruction(std::vector<Command>& out, bool in_loop) {
 }
 
 void Generator::instruction(std::vector<Command>& out, bool in_loop) {
+  if (vector_items_ && chance(35)) {
+    vector_items_->item(out);
+    return;
+  }
   const uint32_t pick = below(100);
   if (pick < 40) {
     mac_instruction(out);
@@ -308,6 +317,13 @@ Program Generator::build(uint32_t seed, int items) {
 Program random_program(uint32_t seed, int items) {
   Generator generator(seed);
   return generator.build(seed, items);
+}
+
+Program random_vector_program(uint32_t seed, int items) {
+  Generator generator(seed, true);
+  Program program = generator.build(seed, items);
+  program.name = "random_vector_" + std::to_string(seed);
+  return program;
 }
 
 }  // namespace nvp

@@ -10,15 +10,18 @@ TOP_TESTS := fir \
   geta_ret lsu_modes mac_element_postmod loop_rejected_in_body kernel_twice \
   setvl_in_flight store_same_word \
   random_1 random_2 random_3 random_4 random_5 random_6 \
-  reset_mid reset_mid_fir reset_first
+  reset_mid reset_mid_fir reset_first \
+  fft_1024_1 fft_1024_2 fft_1024_3 fft_1024_headroom fft_4096_1 polar_db \
+  random_vector_1 random_vector_2 random_vector_3 random_vector_4
 
 # Cases the binary knows that test-top leaves out on purpose: a program from a
 # file, and one random program on the seed given with +seed=
-TOP_EXTRA := file random
+TOP_EXTRA := file random random_vector
 
 TOP_SV := dv/top/top.vlt dv/top/tb_top.sv
 # Permute and rotator parts of the model, their programs and random items
-MODEL_UNITS_SRC := dv/model/nvp_model_perm.cpp
+MODEL_UNITS_SRC := dv/model/nvp_model_rot.cpp dv/model/nvp_model_perm.cpp \
+  dv/programs/programs_spectral.cpp dv/programs/random_vector.cpp
 
 TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/model/nvp_model.cpp \
   dv/programs/programs.cpp dv/programs/random_program.cpp $(MODEL_UNITS_SRC)
@@ -39,7 +42,7 @@ $(TOP_BIN): $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(TOP_SV) $(TOP_CPP) \
 $(TOP_BUILD): $(TOP_BIN)
 
 test-top: $(TOP_BIN)
-	@rm -f $(TOP_BUILD)/results.txt $(TOP_BUILD)/*.rc
+	@rm -f $(TOP_BUILD)/results.txt $(TOP_BUILD)/*.rc $(TOP_BUILD)/fft*_*.txt $(TOP_BUILD)/polar_db.txt
 	@printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} sh -c \
 	  '$(TOP_BIN) +test={} +results=$(TOP_BUILD)/results.txt $(RUN_FLAGS) \
 	   > $(TOP_BUILD)/{}.log 2>&1; echo $$? > $(TOP_BUILD)/{}.rc'

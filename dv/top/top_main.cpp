@@ -11,6 +11,8 @@
 #include "Vtb_top.h"
 #include "nvp_asm.h"
 #include "programs.h"
+#include "programs_spectral.h"
+#include "random_vector.h"
 #include "top_bench.h"
 #include "verilated.h"
 
@@ -25,6 +27,8 @@ constexpr uint32_t kModeReset = 64 | (2u << 7) | (1u << 9);
 
 constexpr int kRandomItems = 300;
 constexpr uint32_t kRandomSeeds = 6;
+constexpr uint32_t kRandomVectorSeeds = 4;
+constexpr uint32_t kFftSeeds = 3;
 constexpr uint64_t kCycleBound = 3'000'000;
 constexpr double kFirTarget = 0.90;
 
@@ -93,6 +97,27 @@ bool fir(TopBench& bench, const Options& options) {
   } else {
     bench.fail("cannot write " + options.results);
   }
+  return passed;
+}
+
+// The design's own output, for the accuracy scripts
+std::string results_folder(const Options& options) {
+  const std::string folder = options.results.substr(0, options.results.find_last_of('/') + 1);
+  return folder.empty() ? "." : folder;
+}
+
+bool fft(TopBench& bench, const nvp::FftData& data, const Options& options) {
+  const bool passed = run_program(bench, nvp::fft_q31(data), Traffic{10, 20});
+  nvp::write_fft_files(results_folder(options), data,
+                       [&bench](uint32_t word) { return bench.tcm_read(word); });
+  return passed;
+}
+
+bool polar(TopBench& bench, const Options& options) {
+  const nvp::PolarData data = nvp::polar_data(1);
+  const bool passed = run_program(bench, nvp::polar_db(data), Traffic{10, 20});
+  nvp::write_polar_file(results_folder(options), data,
+                        [&bench](uint32_t word) { return bench.tcm_read(word); });
   return passed;
 }
 
@@ -196,6 +221,18 @@ std::map<std::string, Case> cases() {
     return reset_mid(bench, nvp::fir_q31(nvp::fir_data(options.seed)), Traffic{10, 20}, 20000);
   };
   all["reset_first"] = reset_first;
+  for (uint32_t seed = 1; seed <= kFftSeeds; seed++) {
+    all["fft_1024_" + std::to_string(seed)] = [seed](TopBench& bench, const Options& options) {
+      return fft(bench, nvp::fft_data(10, seed), options);
+    };
+  }
+  all["fft_1024_headroom"] = [](TopBench& bench, const Options& options) {
+    return fft(bench, nvp::fft_headroom(10), options);
+  };
+  all["fft_4096_1"] = [](TopBench& bench, const Options& options) {
+    return fft(bench, nvp::fft_data(12, 1), options);
+  };
+  all["polar_db"] = polar;
 
   for (const nvp::Program& program : nvp::directed_programs()) {
     const std::string name = program.name;
@@ -213,6 +250,15 @@ std::map<std::string, Case> cases() {
   for (uint32_t seed = 1; seed <= kRandomSeeds; seed++) {
     all["random_" + std::to_string(seed)] = [seed](TopBench& bench, const Options&) {
       return run_program(bench, nvp::random_program(seed, kRandomItems), Traffic{30, 40});
+    };
+  }
+  all["random_vector"] = [](TopBench& bench, const Options& options) {
+    return run_program(bench, nvp::random_vector_program(options.seed, kRandomItems),
+                       Traffic{30, 40});
+  };
+  for (uint32_t seed = 1; seed <= kRandomVectorSeeds; seed++) {
+    all["random_vector_" + std::to_string(seed)] = [seed](TopBench& bench, const Options&) {
+      return run_program(bench, nvp::random_vector_program(seed, kRandomItems), Traffic{30, 40});
     };
   }
   return all;
