@@ -44,11 +44,81 @@ reset_first         A transfer on each port in the first cycle after reset
 model-test          The reference model against hand-worked values
 =================== ============================================================
 
+Rotator, permute and FFT tests
+------------------------------
+
+The rotator and permute parts of the model were written from the rotator
+arithmetic and the permute table of the specification. The top-level cases
+below run against the design once nvp_cordic and nvp_perm are in the RTL, and
+until then they stop at the first rotator or permute instruction and are
+listed as known failures.
+
+===================== ==========================================================
+Test                  What it covers
+===================== ==========================================================
+model-test            Every permute function by hand-worked values (slides past
+                      VL, reductions with saturation and wrap in both formats,
+                      interleave, butterfly exchange at every distance, moves,
+                      VMVS results, a destination that is also a source). The
+                      rotator constants and gain terms the specification
+                      prints, VLN and VEXP outside their range, VCVEC of a zero
+                      vector, exact quadrant folding. The FFT, polar and random
+                      programs stay legal on 40 seeds
+rotator-accuracy      The model's rotator against double precision, every mode
+                      at full width on fixed seeds. VROTK at every twiddle size
+                      and every index of 4,096, VROTA and VCROT (which must
+                      agree bit for bit) on random angles, all held to
+                      ``2^-27 |v| + 2^-31``. Magnitude and phase of VMAGPH and
+                      VCVEC held to 2^-24 of full scale. The other modes inside
+                      their domains held to 2^-24 as a check of the model,
+                      because the specification gives them no figure
+fft_1024_1 to _3      A complex Q31 FFT of 1,024 points on full-scale random
+                      input, bit-exact to the model, data in TCM
+fft_1024_headroom     The same on a = 0.9+0.9j, b = -0.9-0.9j in every first
+                      stage pair (design review 2-5)
+fft_4096_1            A 4,096-point FFT, bit-exact
+polar_db              Magnitude, phase, natural log and dB of 512 complex
+                      values from full scale down to -150 dB, bit-exact
+random_vector_1 to _4 Random programs with every rotator mode and permute
+                      function mixed into the main path, most of them chained
+                      on a producer from the last six instructions
+fft-accuracy,         SNR of the FFT output against numpy.fft scaled the same
+fft-accuracy-model    way, on the design's and on the model's output. Target
+                      120 dB at 1,024 points (design review R8), 4,096 points
+                      reported
+polar-accuracy,       The polar output against NumPy: magnitude and phase
+polar-accuracy-model  within 2^-24 of full scale, ln and dB within the
+                      magnitude's bound carried through the log plus 2^-24
+===================== ==========================================================
+
+The FFT is radix 2 with decimation in time. Each vector of the bit-reversed
+input is one indexed load, because reversing n = 64j + p puts the reversed p
+above the reversed j, so one index vector serves every j and only the base
+address moves. Stages 0 to 5 pair elements inside a vector. For them two
+vectors at a time go through VBFLY, which puts every upper butterfly input in
+one register and every lower input in the next. VROTK turns the lower inputs
+by their twiddles (index vector ``p & (d-1)``), VMSUR and VMACR against -1.0
+with SHIFT 1 form ``(a + wb) / 2`` and ``(a - wb) / 2`` with one rounding, and
+a second VBFLY puts the pairs back. Stage 1 uses SHIFT 2 instead, which is the
+extra halving before stage 2, the first with a twiddle of 1/8 turn. Stages 6
+and up pair whole vectors and go through the TCM.
+
+The measured SNR, from ``make fft-accuracy-model`` on the model's output, is
+150.6 to 151.1 dB for four random 1,024-point blocks, 157.8 dB for the
+headroom block and 145.0 dB for 4,096 points.
+
+Assumptions
+~~~~~~~~~~~
+
+VREDMAX and VREDMIN are modelled on whole 32-bit elements in both formats,
+because the permute table gives the Q15 rule for VREDSUM only. VD+1 of a
+two-output instruction is taken to wrap from v31 to v0, as the element operand
+register does, and the programs never use VD = 31 with two outputs.
+
 Planned cases for parts not built yet
 -------------------------------------
 
-These cases wait for trap taking, interrupts, the binary32 unit, the rotator
-and the FFT kernel. Each is written down here so that the first test of that
+These cases wait for trap taking, interrupts and the binary32 unit. Each is written down here so that the first test of that
 part includes it.
 
 .. list-table::
@@ -69,10 +139,6 @@ part includes it.
      - A watchpoint on element 16 of a load, with an interrupt before group 2
        issues, in both orders. The watchpoint must trap exactly once. The
        same for an enabled overflow at element 16.
-   * - FFT headroom
-     - A 1,024-point Q31 FFT on full-scale random blocks, and on the block with
-       a = 0.9+0.9j and b = -0.9-0.9j in its first stage, against numpy.fft at
-       the same scaling. At least 120 dB SNR.
    * - Requirements' corner cases
      - A trap on the last element of an inner loop that wraps the outer loop,
        an interrupt while the loop buffer fills, a chained reduction whose

@@ -1,4 +1,5 @@
 // Rotator instructions of the reference model
+#include <algorithm>
 #include <array>
 #include <cmath>
 #include <cstdint>
@@ -152,22 +153,24 @@ class Element {
       angle = z;
       return;
     }
-    const bool negative = x < 0;
-    Vector3 v{16 * int64_t{x}, 16 * int64_t{y}, 16 * int64_t{z}};
-    if (negative) {
-      v.x = -v.x;
-      v.y = -v.y;
-      v.z += int64_t{1} << 35;
-    }
+    const int n = normal_shift(x, y);
+    Vector3 v = folded(x, y, 0, n);
+    v.z = 16 * int64_t{z} + (x < 0 ? int64_t{1} << 35 : 0);
     v = iterate(v, kCircular, true);
-    magnitude = saturate(round_shift(circular_gain(v.x), 5));
+    magnitude = saturate(round_shift(circular_gain(v.x), 5 + n));
     angle = static_cast<uint32_t>(round_shift(v.z, 4));
   }
 
-  // Start values of the vectoring forms that fold x to be positive
-  static Vector3 folded(int32_t x, int32_t y, int32_t z) {
+  // Vectoring scales x and y by 2^n, n the smaller count of redundant sign bits
+  static int normal_shift(int32_t x, int32_t y) {
+    return std::min(__builtin_clrsb(x), __builtin_clrsb(y));
+  }
+
+  // Start values of the vectoring forms, scaled and folded so that x is positive
+  static Vector3 folded(int32_t x, int32_t y, int32_t z, int n) {
     const int64_t sign = x < 0 ? -1 : 1;
-    return {sign * 16 * int64_t{x}, sign * 16 * int64_t{y}, 16 * int64_t{z}};
+    const int64_t scale = sign * 16 * (int64_t{1} << n);
+    return {scale * x, scale * y, 16 * int64_t{z}};
   }
 
   uint32_t logarithm(int32_t x) {
@@ -269,9 +272,10 @@ void run_rotator(UnitState& state, const Command& command) {
         break;
       }
       case kVhvec: {
-        const Vector3 v = iterate(Element::folded(x, y, static_cast<int32_t>(z)), kHyperbolic,
-                                  true);
-        first = element.saturate(round_shift(hyperbolic_gain(v.x), 4));
+        const int n = Element::normal_shift(x, y);
+        const Vector3 v =
+            iterate(Element::folded(x, y, static_cast<int32_t>(z), n), kHyperbolic, true);
+        first = element.saturate(round_shift(hyperbolic_gain(v.x), 4 + n));
         second = element.saturate(round_shift(v.z, 4));
         break;
       }
@@ -283,8 +287,9 @@ void run_rotator(UnitState& state, const Command& command) {
         break;
       }
       case kVlvec: {
-        const Vector3 v =
-            iterate(Element::folded(x, y, static_cast<int32_t>(z)), kLinear, true);
+        const Vector3 v = iterate(
+            Element::folded(x, y, static_cast<int32_t>(z), Element::normal_shift(x, y)), kLinear,
+            true);
         first = static_cast<uint32_t>(x);
         second = element.saturate(round_shift(v.z, 4));
         break;

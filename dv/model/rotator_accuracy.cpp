@@ -54,10 +54,10 @@ struct Accuracy {
     worst_lsb = std::max(worst_lsb, error_lsb);
     worst_ratio = std::max(worst_ratio, error_lsb / allowed_lsb);
   }
-  void report(bool checked = true) {
-    std::printf("%-28s %6zu elements, worst error %9.3f x 2^-31, %7.3f of the bound%s\n",
-                name.c_str(), elements, worst_lsb, worst_ratio, checked ? "" : " (reported only)");
-    if (checked) check(worst_ratio <= 1.0, name + " within its bound");
+  void report() {
+    std::printf("%-20s %6zu elements, worst error %7.3f x 2^-31, %.3f of the bound\n",
+                name.c_str(), elements, worst_lsb, worst_ratio);
+    check(worst_ratio <= 1.0, name + " within its bound");
   }
 };
 
@@ -201,7 +201,6 @@ void test_accuracy() {
     const std::string name = func == kVmagph ? "VMAGPH" : "VCVEC";
     Accuracy magnitude{name + " magnitude", circular_bound};
     Accuracy phase{name + " phase", circular_bound};
-    Accuracy large{name + " phase |v|>=2^-11", circular_bound};
     apply(rot(func, 8, 1, 2, 3), in, first, second);
     for (size_t i = 0; i < in.x.size(); ++i) {
       const double x = q31(in.x[i]);
@@ -209,13 +208,9 @@ void test_accuracy() {
       magnitude.add(std::fabs(q31(first[i]) - std::hypot(x, y) / 2) * kScale, circular_bound);
       const double exact = in.z[i] / 4294967296.0 + std::atan2(y, x) / kTwoPi;
       phase.add(turn_error(second[i], exact) * 4294967296.0 / 2.0, circular_bound);
-      if (std::hypot(x, y) >= std::ldexp(1.0, -11)) {
-        large.add(turn_error(second[i], exact) * 4294967296.0 / 2.0, circular_bound);
-      }
     }
     magnitude.report();
     phase.report();
-    large.report(false);
   }
 
   // The specification gives no accuracy figure for the hyperbolic and linear modes, VLN

@@ -16,8 +16,6 @@ CIRCULAR_BOUND = 2.0 ** -24
 # The specification gives VLN no figure of its own, so we hold it to 2^-24 like the model's
 # rotator check. VLN of a magnitude m also carries the magnitude's error divided by m.
 LN_BOUND = 2.0 ** -24
-# Phase is also reported above this magnitude, where the vectoring iterations keep enough bits
-PHASE_REPORT_MAGNITUDE = 2.0 ** -11
 
 
 def main():
@@ -35,9 +33,7 @@ def main():
     exact = np.hypot(x, y)
     magnitude_error = np.max(np.abs(magnitude - exact / 2))
     turn = np.mod(np.arctan2(y, x) / (2 * np.pi), 1.0)
-    phase_errors = np.abs(np.mod(phase - turn + 0.5, 1.0) - 0.5)
-    phase_error = np.max(phase_errors)
-    large = exact >= PHASE_REPORT_MAGNITUDE
+    phase_error = np.max(np.abs(np.mod(phase - turn + 0.5, 1.0) - 0.5))
 
     # The log and dB see the rounded magnitude, so they are held to it plus the log's bound
     log_error = np.abs(log - np.log(exact / 2))
@@ -51,8 +47,6 @@ def main():
           f"{CIRCULAR_BOUND / Q31:.0f} LSB")
     print(f"phase worst error {phase_error * 2 ** 32:.1f} turn LSB, bound "
           f"{CIRCULAR_BOUND * 2 ** 32:.0f} turn LSB")
-    print(f"phase worst error {np.max(phase_errors[large]) * 2 ** 32:.1f} turn LSB over the "
-          f"{np.count_nonzero(large)} values at or above 2^-11, reported only")
     print(f"ln worst error {np.max(log_error):.3g}, worst against its bound "
           f"{np.max(log_error / log_allowed):.3f}")
     print(f"dB worst error {np.max(db_error):.3g} dB, worst against its bound "
