@@ -72,6 +72,14 @@ rotator-accuracy      The model's rotator against double precision, every mode
                       VCVEC held to 2^-24 of full scale. The other modes inside
                       their domains held to 2^-24 as a check of the model,
                       because the specification gives them no figure
+rotator_modes         Every rotator mode from registers and with z from S0, at
+                      VL 64 and 13, edge and small operands, outputs stored right
+                      behind their instruction, a chain of rotator results
+                      and destinations on their own sources
+permute_functions     Every permute function at VL 64, 24 and 6, with scalar
+                      amounts, saturating and wrapping sums in both formats,
+                      VMVS results, VBFLY at every distance and back, and
+                      outputs on their own sources
 fft_1024_1 to _3      A complex Q31 FFT of 1,024 points on full-scale random
                       input, bit-exact to the model, data in TCM
 fft_1024_headroom     The same on a = 0.9+0.9j, b = -0.9-0.9j in every first

@@ -65,6 +65,14 @@ void test_programs(const std::string& folder) {
     write_fft_files(folder, data, [&model](uint32_t word) { return model.tcm(word); });
   }
 
+  for (const Program& program : {rotator_modes(), permute_functions()}) {
+    Model model;
+    run_program(model, program);
+    check(!model.stopped(), program.name + " runs");
+    check_eq(model.commits(), program.commands.size(), program.name + " commits");
+    check_eq(model.error_bits(), 0, program.name + " has no rejection");
+  }
+
   const PolarData data = polar_data(1);
   Model model;
   run_program(model, polar_db(data));

@@ -245,4 +245,135 @@ void write_polar_file(const std::string& folder, const PolarData& data,
   }
 }
 
+namespace {
+
+std::vector<uint32_t> mixed_values(uint32_t seed) {
+  static const uint32_t edges[] = {0,          1,          0xffffffff, 0x7fffffff, 0x80000000,
+                                   0x80000001, 0x40000000, 0xc0000000, 0x20000000, 0xe0000000,
+                                   0x00000100, 0xffffff00, 0x5a827999, 0xa57d8667, 0x02000000,
+                                   0xfe000000};
+  std::mt19937 random(seed);
+  std::vector<uint32_t> values;
+  for (int i = 0; i < kElems; ++i) {
+    uint32_t value = static_cast<uint32_t>(random());
+    if (i < 16) value = edges[(i + seed) % 16];
+    if (i >= 40) value = static_cast<uint32_t>(static_cast<int32_t>(value) >> (random() % 28));
+    values.push_back(value);
+  }
+  return values;
+}
+
+void set_register(Program& program, uint32_t reg, const std::vector<uint32_t>& values) {
+  for (uint32_t i = 0; i < kElems; ++i) program.vreg_init.push_back({reg, i, values[i]});
+}
+
+void store_all(std::vector<Command>& c, uint32_t first, uint32_t last, uint32_t address) {
+  c.push_back(setvl(64));
+  c.push_back(seta(7, address));
+  for (uint32_t reg = first; reg <= last; ++reg) {
+    c.push_back(vst(reg, 7, kUnitStride, false, true, kVectorBytes));
+  }
+}
+
+}  // namespace
+
+Program rotator_modes() {
+  Program p;
+  p.name = "rotator_modes";
+  for (uint32_t reg = 1; reg <= 6; ++reg) set_register(p, reg, mixed_values(reg));
+  auto& c = p.commands;
+
+  // Every mode from registers, each result stored right behind it, then with z from S0,
+  // at two lengths
+  c.push_back(seta(6, 0x1c000));
+  for (uint32_t vl : {64u, 13u}) {
+    c.push_back(setvl(vl));
+    for (uint32_t func = kVrotk; func <= kVlvec; ++func) {
+      c.push_back(rot(func, 8, 1, 2, 3, kSrcVector, 0, 1 + func));
+      c.push_back(vst(8, 6, kUnitStride, false, true, kVectorBytes));
+      c.push_back(vst(9, 6, kUnitStride, false, true, kVectorBytes));
+    }
+    c.push_back(vrotk_scalar(10, 4, 5, 0x123, 12));
+    c.push_back(rot(kVrota, 12, 4, 5, 0, kSrcScalar, 0x9e3779b9));
+    c.push_back(rot(kVcvec, 14, 5, 6, 0, kSrcScalar, 0xc0000000));
+    c.push_back(rot(kVhrot, 16, 1, 6, 0, kSrcScalar, 0x80000000));
+    c.push_back(rot(kVlrot, 18, 4, 5, 0, kSrcScalar, 0x7fffffff));
+    c.push_back(rot(kVexp, 20, 6, 0, 0));
+    store_all(c, 10, 23, 0x18000 + (vl == 13 ? 0x1000 : 0));
+    c.push_back(setvl(vl));
+  }
+
+  // Chained: each result feeds the next, and outputs land on their own inputs
+  c.push_back(setvl(64));
+  c.push_back(rot(kVmagph, 8, 1, 2, 0));
+  c.push_back(rot(kVrota, 10, 8, 1, 9));
+  c.push_back(rot(kVln, 12, 10, 0, 0));
+  c.push_back(rot(kVexp, 13, 12, 0, 0));
+  c.push_back(vrotk(1, 1, 2, 3, 10));
+  c.push_back(rot(kVcvec, 2, 3, 2, 1));
+  c.push_back(rot(kVlvec, 4, 4, 5, 4));
+  store_all(c, 1, 13, 0x1a000);
+  return p;
+}
+
+Program permute_functions() {
+  Program p;
+  p.name = "permute_functions";
+  for (uint32_t reg = 1; reg <= 6; ++reg) set_register(p, reg, mixed_values(10 + reg));
+  auto& c = p.commands;
+  PermOptions by_scalar;
+  by_scalar.src = kSrcScalar;
+  by_scalar.scalar0 = 0x85;
+  PermOptions q15;
+  q15.q15 = true;
+  PermOptions wrap;
+  wrap.sat = 0;
+  PermOptions q15_wrap = q15;
+  q15_wrap.sat = 0;
+
+  for (uint32_t vl : {64u, 24u, 6u}) {
+    c.push_back(setvl(vl));
+    c.push_back(perm(kVslup, 8, 1, 2, 3));
+    c.push_back(perm(kVsldn, 9, 1, 2, 3));
+    c.push_back(perm(kVslup, 10, 1, 2, 0, by_scalar));
+    c.push_back(perm(kVsldn, 11, 1, 2, 0, by_scalar));
+    c.push_back(perm(kVsldn, 12, 1, 2, 100));
+    c.push_back(perm(kVredsum, 13, 3, 0, 0));
+    c.push_back(perm(kVredsum, 14, 3, 0, 0, wrap));
+    c.push_back(perm(kVredsum, 15, 3, 0, 0, q15));
+    c.push_back(perm(kVredsum, 16, 3, 0, 0, q15_wrap));
+    c.push_back(perm(kVredmax, 17, 4, 0, 0));
+    c.push_back(perm(kVredmin, 18, 4, 0, 0));
+    c.push_back(perm(kVzip, 19, 5, 6, 0));
+    c.push_back(perm(kVunzip, 21, 5, 6, 0));
+    c.push_back(perm(kVmv, 23, 6, 0, 0));
+    c.push_back(vsplat(24, 0xa5a5a5a5));
+    c.push_back(vins(25, 1, 3, 0x600df00d));
+    c.push_back(vmvs(2, 5));
+    c.push_back(vmvs(2, vl - 1));
+    c.push_back(setvl(vl < 8 ? 4 : vl));
+    c.push_back(vbfly(26, 1, 2, vl < 8 ? 1 : 2));
+    store_all(c, 8, 27, 0x18000 + (vl == 64 ? 0 : (vl == 24 ? 0x1400 : 0x2800)));
+  }
+
+  // Butterfly exchange at every distance, and back
+  c.push_back(setvl(64));
+  for (uint32_t level = 0; level < 6; ++level) {
+    c.push_back(vbfly(8 + 2 * level, 3, 4, level));
+    c.push_back(vbfly(20, 8 + 2 * level, 9 + 2 * level, level));
+    c.push_back(vmvs(20 + level % 2, 7 * level));
+  }
+
+  // Chained reductions and slides onto their own sources
+  c.push_back(perm(kVredsum, 22, 21, 0, 0));
+  c.push_back(perm(kVsldn, 1, 1, 1, 1));
+  c.push_back(perm(kVslup, 2, 2, 1, 5));
+  c.push_back(perm(kVzip, 3, 3, 4, 0));
+  c.push_back(perm(kVbfly, 5, 5, 6, 4));
+  c.push_back(perm(kVredmax, 7, 2, 0, 0));
+  c.push_back(vmvs(7, 0));
+  store_all(c, 1, 22, 0x1c000);
+  return p;
+}
+
 }  // namespace nvp

@@ -52,4 +52,9 @@ Program polar_db(const PolarData& data);
 void write_polar_file(const std::string& folder, const PolarData& data,
                       const std::function<uint32_t(uint32_t)>& read_word);
 
+// Every rotator mode and every permute function on edge and random operands, with short
+// VL, scalar operands, chaining and destinations that overlap sources
+Program rotator_modes();
+Program permute_functions();
+
 }  // namespace nvp

@@ -233,6 +233,12 @@ std::map<std::string, Case> cases() {
     return fft(bench, nvp::fft_data(12, 1), options);
   };
   all["polar_db"] = polar;
+  all["rotator_modes"] = [](TopBench& bench, const Options&) {
+    return run_program(bench, nvp::rotator_modes(), Traffic{15, 25});
+  };
+  all["permute_functions"] = [](TopBench& bench, const Options&) {
+    return run_program(bench, nvp::permute_functions(), Traffic{15, 25});
+  };
 
   for (const nvp::Program& program : nvp::directed_programs()) {
     const std::string name = program.name;
