@@ -52,9 +52,14 @@ void run_permute(UnitState& state, const Command& command) {
   const uint32_t length = state.vl();
 
   // Sources are read whole before any element is written, as the hardware holds back an
-  // output group until every input group it needs has been read
-  const Vector first = state.vregs[bits(word, 46, 5)];
-  const Vector second = state.vregs[bits(word, 41, 5)];
+  // output group until every input group it needs has been read. Elements at and above VL
+  // read as 0 (a VBFLY partner past VL, VMVS past VL).
+  Vector first = state.vregs[bits(word, 46, 5)];
+  Vector second = state.vregs[bits(word, 41, 5)];
+  for (uint32_t i = length; i < kElems; ++i) {
+    first[i] = 0;
+    second[i] = 0;
+  }
   const uint32_t amount = std::min(src == 1 ? command.scalar0 & 0x7f : imm, length);
 
   switch (func) {

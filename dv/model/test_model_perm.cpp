@@ -149,6 +149,13 @@ void test_exchange() {
   check_eq(model.vreg(12, 63), 83, "vbfly 32 second element 63");
   check_vector(model, 13, {10, 20, 12, 22, 14, 24, 16, 26}, "vbfly 1 first");
   check_vector(model, 14, {11, 21, 13, 23, 15, 25, 17, 27}, "vbfly 1 second");
+
+  // A partner past VL reads as 0
+  Model short_vl;
+  numbered(short_vl);
+  run(short_vl, {setvl(6), vbfly(3, 1, 2, 2)});
+  check_vector(short_vl, 3, {10, 11, 12, 13, 20, 21, 0xdead0006}, "vbfly 4 at VL 6 first");
+  check_vector(short_vl, 4, {14, 15, 0, 0, 24, 25, 0xdead0006}, "vbfly 4 at VL 6 second");
 }
 
 void test_moves() {
@@ -165,7 +172,7 @@ void test_moves() {
   check_eq(results.size(), 3, "vmvs result count");
   if (results.size() == 3) {
     check_eq(results[0], 15, "vmvs element 5");
-    check_eq(results[1], 83, "vmvs element 63 above VL");
+    check_eq(results[1], 0, "vmvs element 63 above VL reads as 0");
     check_eq(results[2], 15, "vmvs takes IMM[5:0]");
   }
 }

@@ -351,8 +351,8 @@ Program permute_functions() {
     c.push_back(vins(25, 1, 3, 0x600df00d));
     c.push_back(vmvs(2, 5));
     c.push_back(vmvs(2, vl - 1));
-    c.push_back(setvl(vl < 8 ? 4 : vl));
-    c.push_back(vbfly(26, 1, 2, vl < 8 ? 1 : 2));
+    c.push_back(vmvs(2, 63));
+    c.push_back(vbfly(26, 1, 2, 2));
     store_all(c, 8, 27, 0x18000 + (vl == 64 ? 0 : (vl == 24 ? 0x1400 : 0x2800)));
   }
 

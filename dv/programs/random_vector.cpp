@@ -65,7 +65,7 @@ void VectorItems::permute_item(std::vector<Command>& out) {
     case kVbfly: {
       imm = below(6);
       const uint32_t block = 2u << imm;
-      out.push_back(setvl(block * (1 + below(kElems / block))));
+      if (chance(50)) out.push_back(setvl(block * (1 + below(kElems / block))));
       break;
     }
     default:
