@@ -93,6 +93,9 @@ read_slang) are taken from the machine.
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
 | Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
+| Q31 FFT of 1,024 points against numpy.fft in double precision, scaled the same way, model output | 150.6 to 151.1 dB SNR on four random blocks, 157.8 dB on the headroom block | at least 120 dB | `make fft-accuracy-model` |
+| Q31 FFT of 4,096 points, model output | 145.0 dB SNR | reported only | `make fft-accuracy-model` |
+| Model rotator, rotation by index and by angle, worst error | 2.66 x 2^-31, 0.94 of the bound ``2^-27 |v| + 2^-31`` | within the bound | `make rotator-accuracy` |
 | Unit, top-level and model tests | 39 passed, 0 failed | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
 
@@ -111,8 +114,15 @@ not built yet.
 - The utilization counters are not built and read as 0.
 - VMVS takes a result slot that is never filled, because the permute unit is
   not built.
-- The biquad kernel, the FFT and the mixed-format programs are not written,
-  because their units are not built.
+- The biquad kernel and the mixed-format programs are not written, because
+  their units are not built.
+- The FFT cases, ``permute_functions`` and the random rotator and permute
+  programs stop at their first permute instruction until nvp_perm is merged.
+  They and ``fft-accuracy`` are listed in ``dv/known_failures.txt``. The
+  rotator and permute branches conflict in nvp_top and the file list.
+- nvp_perm takes VREDMAX and VREDMIN in Q15 format per half, where the
+  specification takes them over whole elements, so the random rotator and
+  permute programs will fail once nvp_perm is merged.
 - Mutant M05 (a loop bound in the scoreboard read one bit past the end of
   its input) survives and is waived. The extra read is X, so the mutant cannot
   change anything in simulation. It has not been proved equivalent with eqy.
