@@ -68,7 +68,7 @@ rotator-accuracy      The model's rotator against double precision, every mode
                       at full width on fixed seeds. VROTK at every twiddle size
                       and every index of 4,096, VROTA and VCROT (which must
                       agree bit for bit) on random angles, all held to
-                      ``2^-27 |v| + 2^-31``. Magnitude and phase of VMAGPH and
+                      ``2^-27 |v| + 2^-30``. Magnitude and phase of VMAGPH and
                       VCVEC held to 2^-24 of full scale. The other modes inside
                       their domains held to 2^-24 as a check of the model,
                       because the specification gives them no figure

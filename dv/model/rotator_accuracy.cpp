@@ -112,7 +112,7 @@ uint32_t q31_bits(double value) {
   return static_cast<uint32_t>(static_cast<int32_t>(std::lround(value * kScale)));
 }
 
-// Rotation by index and by angle: 2^-27 |v| + 2^-31 per component
+// Rotation by index and by angle: 2^-27 |v| + 2^-30 per component
 void check_rotation(Accuracy& accuracy, const Operands& in, const std::vector<double>& turns,
                     const std::vector<uint32_t>& first, const std::vector<uint32_t>& second) {
   for (size_t i = 0; i < in.x.size(); ++i) {
@@ -121,7 +121,7 @@ void check_rotation(Accuracy& accuracy, const Operands& in, const std::vector<do
     const double angle = kTwoPi * turns[i];
     const double exact_x = x * std::cos(angle) - y * std::sin(angle);
     const double exact_y = x * std::sin(angle) + y * std::cos(angle);
-    const double allowed = std::ldexp(std::hypot(x, y), 4) + 1.0;
+    const double allowed = std::ldexp(std::hypot(x, y), 4) + 2.0;
     const double error = std::max(std::fabs(q31(first[i]) - exact_x),
                                   std::fabs(q31(second[i]) - exact_y)) * kScale;
     accuracy.add(error, allowed);

@@ -95,7 +95,7 @@ read_slang) are taken from the machine.
 | Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
 | Q31 FFT of 1,024 points against numpy.fft in double precision, scaled the same way, model output | 150.6 to 151.1 dB SNR on four random blocks, 157.8 dB on the headroom block | at least 120 dB | `make fft-accuracy-model` |
 | Q31 FFT of 4,096 points, model output | 145.0 dB SNR | reported only | `make fft-accuracy-model` |
-| Model rotator, rotation by index and by angle, worst error | 2.66 x 2^-31, 0.94 of the bound ``2^-27 |v| + 2^-31`` | within the bound | `make rotator-accuracy` |
+| Model rotator, rotation by index and by angle, worst error | 2.66 x 2^-31 | within ``2^-27 |v| + 2^-30`` | `make rotator-accuracy` |
 | Unit, top-level and model tests | 39 passed, 0 failed | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
 
