@@ -96,7 +96,7 @@ read_slang) are taken from the machine.
 | Q31 FFT of 1,024 points against numpy.fft in double precision, scaled the same way, model output | 150.6 to 151.1 dB SNR on four random blocks, 157.8 dB on the headroom block | at least 120 dB | `make fft-accuracy-model` |
 | Q31 FFT of 4,096 points, model output | 145.0 dB SNR | reported only | `make fft-accuracy-model` |
 | Model rotator, rotation by index and by angle, worst error | 2.66 x 2^-31 | within ``2^-27 |v| + 2^-30`` | `make rotator-accuracy` |
-| Unit, top-level and model tests | 39 passed, 0 failed | all pass | `make test` |
+| Unit, top-level and model tests | 47 passed, 0 failed, 11 known failures (the cases that need nvp_perm) | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
 
 ## Known issues
