@@ -53,51 +53,53 @@ RTL, and ``rotator_modes``, ``polar_db`` and ``polar-accuracy`` pass on it.
 The cases with permute instructions stop at the first of them until nvp_perm
 is merged, and are listed as known failures.
 
-===================== ==========================================================
-Test                  What it covers
-===================== ==========================================================
-model-test            Every permute function by hand-worked values (slides past
-                      VL, reductions with saturation and wrap in both formats,
-                      interleave, butterfly exchange at every distance, moves,
-                      VMVS results, a destination that is also a source). The
-                      rotator constants and gain terms the specification
-                      prints, VLN and VEXP outside their range, VCVEC of a zero
-                      vector, exact quadrant folding. The FFT, polar and random
-                      programs stay legal on 40 seeds
-rotator-accuracy      The model's rotator against double precision, every mode
-                      at full width on fixed seeds. VROTK at every twiddle size
-                      and every index of 4,096, VROTA and VCROT (which must
-                      agree bit for bit) on random angles, all held to
-                      ``2^-27 |v| + 2^-30``. Magnitude and phase of VMAGPH and
-                      VCVEC held to 2^-24 of full scale. The other modes inside
-                      their domains held to 2^-24 as a check of the model,
-                      because the specification gives them no figure
-rotator_modes         Every rotator mode from registers and with z from S0, at
-                      VL 64 and 13, edge and small operands, outputs stored right
-                      behind their instruction, a chain of rotator results
-                      and destinations on their own sources
-permute_functions     Every permute function at VL 64, 24 and 6, with scalar
-                      amounts, saturating and wrapping sums in both formats,
-                      VMVS results, VBFLY at every distance and back, and
-                      outputs on their own sources
-fft_1024_1 to _3      A complex Q31 FFT of 1,024 points on full-scale random
-                      input, bit-exact to the model, data in TCM
-fft_1024_headroom     The same on a = 0.9+0.9j, b = -0.9-0.9j in every first
-                      stage pair (design review 2-5)
-fft_4096_1            A 4,096-point FFT, bit-exact
-polar_db              Magnitude, phase, natural log and dB of 512 complex
-                      values from full scale down to -150 dB, bit-exact
-random_vector_1 to _4 Random programs with every rotator mode and permute
-                      function mixed into the main path, most of them chained
-                      on a producer from the last six instructions
-fft-accuracy,         SNR of the FFT output against numpy.fft scaled the same
-fft-accuracy-model    way, on the design's and on the model's output. Target
-                      120 dB at 1,024 points (design review R8), 4,096 points
-                      reported
-polar-accuracy,       The polar output against NumPy: magnitude and phase
-polar-accuracy-model  within 2^-24 of full scale, ln and dB within the
-                      magnitude's bound carried through the log plus 2^-24
-===================== ==========================================================
+======================= ========================================================
+Test                    What it covers
+======================= ========================================================
+model-test              Every permute function by hand-worked values (slides past
+                        VL, reductions with saturation and wrap in both formats,
+                        interleave, butterfly exchange at every distance, moves,
+                        VMVS results, a destination that is also a source). The
+                        rotator constants and gain terms the specification
+                        prints, VLN and VEXP outside their range, VCVEC of a zero
+                        vector, exact quadrant folding. The FFT, polar and random
+                        programs stay legal on 40 seeds
+rotator-accuracy        The model's rotator against double precision, every mode
+                        at full width on fixed seeds. VROTK at every twiddle size
+                        and every index of 4,096, VROTA and VCROT (which must
+                        agree bit for bit) on random angles, all held to
+                        ``2^-27 |v| + 2^-30``. Magnitude and phase of VMAGPH and
+                        VCVEC held to 2^-24 of full scale. The other modes inside
+                        their domains held to 2^-24 as a check of the model,
+                        because the specification gives them no figure
+rotator_modes           Every rotator mode from registers and with z from S0, at
+                        VL 64 and 13, edge and small operands, outputs stored right
+                        behind their instruction, a chain of rotator results
+                        and destinations on their own sources
+permute_functions       Every permute function at VL 64, 24 and 6, with scalar
+                        amounts, saturating and wrapping sums in both formats,
+                        VMVS results, VBFLY at every distance and back, and
+                        outputs on their own sources
+permute_q15_reductions  VREDMAX, VREDMIN and VREDSUM in Q15 format on elements
+                        whose halves and whole values give different results
+fft_1024_1 to _3        A complex Q31 FFT of 1,024 points on full-scale random
+                        input, bit-exact to the model, data in TCM
+fft_1024_headroom       The same on a = 0.9+0.9j, b = -0.9-0.9j in every first
+                        stage pair (design review 2-5)
+fft_4096_1              A 4,096-point FFT, bit-exact
+polar_db                Magnitude, phase, natural log and dB of 512 complex
+                        values from full scale down to -150 dB, bit-exact
+random_vector_1 to _4   Random programs with every rotator mode and permute
+                        function mixed into the main path, most of them chained
+                        on a producer from the last six instructions
+fft-accuracy,           SNR of the FFT output against numpy.fft scaled the same
+fft-accuracy-model      way, on the design's and on the model's output. Target
+                        120 dB at 1,024 points (design review R8), 4,096 points
+                        reported
+polar-accuracy,         The polar output against NumPy: magnitude and phase
+polar-accuracy-model    within 2^-24 of full scale, ln and dB within the
+                        magnitude's bound carried through the log plus 2^-24
+======================= ========================================================
 
 The FFT is radix 2 with decimation in time. Each vector of the bit-reversed
 input is one indexed load, because reversing n = 64j + p puts the reversed p
@@ -127,8 +129,8 @@ model. The random programs failed on VREDMAX and VREDMIN in Q15 format, where
 nvp_perm takes the maximum or minimum of each half. The permute table gives
 the Q15 rule for VREDSUM only, so the model takes it over whole 32-bit
 elements. For example, at VL 2 with elements 0x7FFF8000 and 0x00017FFF, the
-model gives 0x7FFF8000 and nvp_perm 0x7FFF7FFF. With a per-half model, as a
-trial only, twelve random seeds passed.
+model gives 0x7FFF8000 and nvp_perm 0x7FFF7FFF (``permute_q15_reductions``).
+With a per-half model, as a trial only, twelve random seeds passed.
 
 VD+1 of a two-output instruction is taken to wrap from v31 to v0, as the
 element operand register does, and the programs never use VD = 31 with two

@@ -9,6 +9,7 @@
 
 #include "nvp_asm_vector.h"
 #include "nvp_model.h"
+#include "programs_spectral.h"
 
 namespace nvp {
 
@@ -130,6 +131,20 @@ void test_reductions() {
   check_eq(big.flag_bits(), kFlagSaturation, "saturated sum sets the flag");
 }
 
+// Q15 extremes over whole elements, sums per half
+void test_q15_reductions() {
+  Model model;
+  const Program program = permute_q15_reductions();
+  load_image(model, program);
+  const std::vector<uint32_t> results = run(model, program.commands);
+  const std::vector<uint32_t> expected = {0x7fff8000, 0x00017fff, 0x7fffffff,
+                                          0x7fff8000, 0x80007fff, 0xffff7fff};
+  check_eq(results.size(), expected.size(), "q15 reduction result count");
+  for (size_t i = 0; i < results.size() && i < expected.size(); ++i) {
+    check_eq(results[i], expected[i], "q15 reduction result " + std::to_string(i));
+  }
+}
+
 void test_exchange() {
   Model model;
   numbered(model);
@@ -183,6 +198,7 @@ int test_permute() {
   test_slides();
   test_reductions();
   test_exchange();
+  test_q15_reductions();
   test_moves();
   std::printf("permute: %d checks, %d failures\n", checks, failures);
   return failures;

@@ -376,4 +376,23 @@ Program permute_functions() {
   return p;
 }
 
+Program permute_q15_reductions() {
+  Program p;
+  p.name = "permute_q15_reductions";
+  p.vreg_init = {{1, 0, 0x7fff8000}, {1, 1, 0x00017fff}, {1, 2, 0x80007fff}, {1, 3, 0xffff0001}};
+  PermOptions q15;
+  q15.q15 = true;
+  auto& c = p.commands;
+  for (uint32_t vl : {2u, 4u}) {
+    c.push_back(setvl(vl));
+    c.push_back(perm(kVredmax, 2, 1, 0, 0, q15));
+    c.push_back(vmvs(2, 0));
+    c.push_back(perm(kVredmin, 3, 1, 0, 0, q15));
+    c.push_back(vmvs(3, 0));
+    c.push_back(perm(kVredsum, 4, 1, 0, 0, q15));
+    c.push_back(vmvs(4, 0));
+  }
+  return p;
+}
+
 }  // namespace nvp

@@ -56,5 +56,7 @@ void write_polar_file(const std::string& folder, const PolarData& data,
 // VL, scalar operands, chaining and destinations that overlap sources
 Program rotator_modes();
 Program permute_functions();
+// Q15 reductions, where the halves and the whole elements give different extremes
+Program permute_q15_reductions();
 
 }  // namespace nvp

@@ -11,7 +11,7 @@ TOP_TESTS := fir \
   setvl_in_flight store_same_word \
   random_1 random_2 random_3 random_4 random_5 random_6 \
   reset_mid reset_mid_fir reset_first \
-  rotator_modes permute_functions \
+  rotator_modes permute_functions permute_q15_reductions \
   fft_1024_1 fft_1024_2 fft_1024_3 fft_1024_headroom fft_4096_1 polar_db \
   random_vector_1 random_vector_2 random_vector_3 random_vector_4
 

@@ -239,6 +239,9 @@ std::map<std::string, Case> cases() {
   all["permute_functions"] = [](TopBench& bench, const Options&) {
     return run_program(bench, nvp::permute_functions(), Traffic{15, 25});
   };
+  all["permute_q15_reductions"] = [](TopBench& bench, const Options&) {
+    return run_program(bench, nvp::permute_q15_reductions(), Traffic{15, 25});
+  };
 
   for (const nvp::Program& program : nvp::directed_programs()) {
     const std::string name = program.name;
