@@ -1,5 +1,6 @@
 // Instruction-level reference model of Nyssa-VPU
 #include "nvp_model.h"
+#include "nvp_model_units.h"
 
 #include "nvp_model_fp.h"
 
@@ -199,6 +200,7 @@ struct Model::Impl {
                bool suppress_first = false);
   void raise_trap(uint32_t cause, uint32_t element);
   bool run_lsu(const Fields& f, const Command& command);
+  UnitState unit_state() { return UnitState{vregs, vreg_written, mode, flags, results}; }
   uint32_t readout(i128 x, const Fields& f, int width, int fraction);
   uint32_t saturate(int64_t x, bool sat, int width);
   uint32_t mac_lane(const Fields& f, uint32_t a, uint32_t b, uint32_t c, i128& acc_value,
@@ -576,10 +578,19 @@ bool Model::Impl::step(Committed& out) {
       case kFma:
         if (!run_fma(f, command)) return false;
         break;
+      case kRot: {
+        UnitState state = unit_state();
+        run_rotator(state, command);
+        break;
+      }
+      case kPerm: {
+        UnitState state = unit_state();
+        run_permute(state, command);
+        break;
+      }
       default:
         std::fprintf(stderr,
-                     "nvp model: unit %u function %u is not supported (rotator and permute are "
-                     "not modelled), instruction 0x%016llx\n",
+                     "nvp model: unit %u function %u is not supported, instruction 0x%016llx\n",
                      f.unit, f.func, static_cast<unsigned long long>(command.instr));
         std::abort();
     }

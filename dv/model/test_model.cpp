@@ -10,6 +10,7 @@
 #include "nvp_asm.h"
 #include "nvp_model.h"
 #include "programs.h"
+#include "test_model_units.h"
 
 using namespace nvp;
 
@@ -877,6 +878,8 @@ int main(int argc, char** argv) {
   test_random();
   test_fir(folder);
   test_binary32(folder, checks, failures);
+  failures += test_permute();
+  failures += test_rotator(folder);
   std::printf("%d checks, %d failures\n", checks, failures);
   if (failures) return 1;
   std::printf("TEST PASSED\n");

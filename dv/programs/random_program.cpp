@@ -1,6 +1,7 @@
 // Legal random main-path programs
 #include <algorithm>
 #include <array>
+#include <memory>
 #include <utility>
 #include <random>
 #include <string>
@@ -9,6 +10,7 @@
 #include "nvp_asm.h"
 #include "nvp_asm_fp.h"
 #include "programs.h"
+#include "random_vector.h"
 
 namespace nvp {
 
@@ -27,7 +29,10 @@ constexpr int kCircularRegs = 4;     // a0 to a3 are circular, a4 to a7 linear
 
 class Generator {
  public:
-  Generator(uint32_t seed, RandomMode mode) : random_(seed), mode_(mode) {}
+  Generator(uint32_t seed, RandomMode mode, bool vector_units = false)
+      : random_(seed), mode_(mode) {
+    if (vector_units) vector_items_ = std::make_unique<VectorItems>(random_, kIndexRegs);
+  }
 
   Program build(uint32_t seed, int items);
 
@@ -63,6 +68,7 @@ class Generator {
   std::mt19937 random_;
   RandomMode mode_;
   std::array<Pointer, kAregs> pointers_{};
+  std::unique_ptr<VectorItems> vector_items_;
 };
 
 uint32_t Generator::element_value() {
@@ -272,6 +278,10 @@ void Generator::address_instruction(std::vector<Command>& out, bool in_loop) {
 }
 
 void Generator::instruction(std::vector<Command>& out, bool in_loop) {
+  if (vector_items_ && chance(35)) {
+    vector_items_->item(out);
+    return;
+  }
   const uint32_t pick = below(100);
   if (pick < 40) {
     mac_instruction(out);
@@ -435,6 +445,13 @@ Program Generator::build(uint32_t seed, int items) {
 Program random_program(uint32_t seed, int items, RandomMode mode) {
   Generator generator(seed, mode);
   return generator.build(seed, items);
+}
+
+Program random_vector_program(uint32_t seed, int items) {
+  Generator generator(seed, RandomMode::kMainPath, true);
+  Program program = generator.build(seed, items);
+  program.name = "random_vector_" + std::to_string(seed);
+  return program;
 }
 
 }  // namespace nvp

@@ -13,16 +13,23 @@ TOP_TESTS := fir biquad \
   reset_mid reset_mid_fir reset_first \
   fp_chain fp_modes_in_flight fp_element_operand fp_special_values fp_beside_mac fp_corners \
   fp_trap_overflow fp_trap_invalid \
-  mixed_1 mixed_2 mixed_3 mixed_4
+  mixed_1 mixed_2 mixed_3 mixed_4 \
+  rotator_modes permute_functions permute_q15_reductions \
+  fft_1024_1 fft_1024_2 fft_1024_3 fft_1024_headroom fft_4096_1 polar_db \
+  random_vector_1 random_vector_2 random_vector_3 random_vector_4
 
 # Cases the binary knows that test-top leaves out on purpose: a program from a
-# file, and one random or mixed program on the seed given with +seed=
-TOP_EXTRA := file random mixed
+# file, and one random, mixed or vector program on the seed given with +seed=
+TOP_EXTRA := file random mixed random_vector
 
 TOP_SV := dv/top/top.vlt dv/top/tb_top.sv
-TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/model/nvp_model.cpp dv/model/nvp_model_fp.cpp \
-  dv/programs/programs.cpp dv/programs/random_program.cpp dv/programs/biquad.cpp \
-  dv/programs/fp_programs.cpp
+# Model parts and programs beyond the main path
+MODEL_UNITS_SRC := dv/model/nvp_model_fp.cpp dv/model/nvp_model_rot.cpp dv/model/nvp_model_perm.cpp \
+  dv/programs/biquad.cpp dv/programs/fp_programs.cpp dv/programs/programs_spectral.cpp \
+  dv/programs/random_vector.cpp
+
+TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/model/nvp_model.cpp \
+  dv/programs/programs.cpp dv/programs/random_program.cpp $(MODEL_UNITS_SRC)
 TOP_INCLUDES := -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/programs
 TOP_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --build-jobs 4 \
@@ -40,7 +47,7 @@ $(TOP_BIN): $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(TOP_SV) $(TOP_CPP) \
 $(TOP_BUILD): $(TOP_BIN)
 
 test-top: $(TOP_BIN)
-	@rm -f $(TOP_BUILD)/results.txt $(TOP_BUILD)/*.rc
+	@rm -f $(TOP_BUILD)/results.txt $(TOP_BUILD)/*.rc $(TOP_BUILD)/fft*_*.txt $(TOP_BUILD)/polar_db.txt
 	@printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} sh -c \
 	  '$(TOP_BIN) +test={} +results=$(TOP_BUILD)/results.txt $(RUN_FLAGS) \
 	   > $(TOP_BUILD)/{}.log 2>&1; echo $$? > $(TOP_BUILD)/{}.rc'
