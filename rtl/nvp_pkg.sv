@@ -453,7 +453,8 @@ package nvp_pkg;
   // Clear ports
   localparam int unsigned NVP_CP_LSU = 0;
   localparam int unsigned NVP_CP_FMA = 1;
-  localparam int unsigned NVP_CPORTS = 2;
+  localparam int unsigned NVP_CP_PERM = 2;
+  localparam int unsigned NVP_CPORTS = 3;
 
   // APB register offsets
   localparam logic [11:0] NVP_REG_ID = 12'h000;
