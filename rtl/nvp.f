@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/nvp_pkg.sv
 rtl/nvp_lsu_pkg.sv
+rtl/nvp_perm_pkg.sv
 rtl/nvp_reset_sync.sv
 rtl/nvp_ram_1p.sv
 rtl/nvp_ram_2p.sv
@@ -26,6 +27,8 @@ rtl/nvp_mac_alu.sv
 rtl/nvp_mac_round.sv
 rtl/nvp_mac_lane.sv
 rtl/nvp_mac.sv
+rtl/nvp_perm_reduce.sv
+rtl/nvp_perm.sv
 rtl/nvp_lsu_agen.sv
 rtl/nvp_lsu_check.sv
 rtl/nvp_lsu_bankq.sv

@@ -1,0 +1,582 @@
+// Permute unit: slides, reductions, interleave, butterfly exchange and moves.
+//
+// Input groups of one instruction land in a vector-wide staging buffer in
+// group order. Each output group has a pending bit and the highest input group
+// it needs, and every cycle we pick the lowest pending output whose inputs are
+// in, gather its lanes through a crossbar over the buffer and queue it for the
+// register write. VMVS writes no register: its element goes to a value queue
+// that the commit of the VMVS pops into the result FIFO.
+`include "nvp_assert.svh"
+
+module nvp_perm
+  import nvp_pkg::*;
+  import nvp_perm_pkg::*;
+#(
+    parameter int unsigned Lanes = NVP_LANES
+) (
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertions sample rst_ni in their disable clause, which Verilator
+    // counts as a synchronous use beside the asynchronous reset.
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // operands
+    input  logic                              opnd_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the fields that permute instructions use are read from the group.
+    input  nvp_group_t                        opnd_grp_i,
+    // VS3 is never read by a permute instruction.
+    input  logic       [2:0][Lanes-1:0][31:0] opnd_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                              opnd_ready_o,
+
+    // register file write
+    output nvp_wrreq_t                   wrreq_o,
+    output logic       [Lanes-1:0][31:0] wr_data_o,
+    input  logic                         wr_gnt_i,
+
+    input  nvp_horizon_t horizon_i,
+    input  nvp_squash_t  squash_i,
+    input  nvp_commit_t  commit_i,
+    output nvp_clear_t   clear_o,
+    output nvp_done_t    done_o,
+
+    // VMVS value at its commit
+    output logic        result_push_o,
+    output logic [31:0] result_data_o,
+
+    output logic sat_set_o,
+    output logic busy_o
+);
+
+  localparam int unsigned Outputs = NVP_PERM_OUTPUTS;
+  localparam int unsigned OutputW = NVP_PERM_OUTPUT_W;
+  localparam int unsigned CountW = NVP_GROUP_W + 1;
+  localparam int unsigned ValueDepth = NVP_RESULT_SLOTS;
+
+  // A group issued in the squash cycle reaches us two cycles later. Once
+  // that has passed and no group is offered, the operand collector holds no
+  // group of a squashed instruction.
+  localparam int unsigned DrainCycles = 3;
+
+  typedef logic [CountW-1:0] count_t;
+
+  typedef struct packed {
+    nvp_tag_t tag;
+    logic [NVP_VREG_W-1:0] vreg;
+    logic [NVP_GROUP_W-1:0] group;
+    logic [NVP_LANES-1:0] mask;
+    logic last;
+    logic sat;
+  } write_t;
+
+  if (Lanes != NVP_LANES) begin : g_bad_lanes
+    $error("nvp_perm: the staging buffer is built for NVP_LANES lanes");
+  end
+
+  // Incoming group
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The uop carries fields of every unit, and only the permute ones are used.
+  nvp_uop_t uop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  nvp_perm_e in_func;
+  nvp_perm_ins_t in_ins;
+  logic [NVP_VL_W-1:0] in_amount;
+  logic in_stale;
+  logic accept;
+  logic keep;
+  logic start;
+  logic take;
+
+  // Current instruction
+  logic ins_active_q;
+  logic ins_open;
+  nvp_perm_ins_t ins_q;
+  count_t arrived_q;
+  logic [Outputs-1:0] pending_q;
+  logic [Outputs-1:0] pending_init;
+  logic [Outputs-1:0][NVP_GROUP_W-1:0] need_q;
+  logic [Outputs-1:0][NVP_GROUP_W-1:0] need_d;
+  logic drop_ins;
+  logic all_in;
+
+  // Staging buffer, VS1 in half 0 and VS2 in half 1
+  logic [1:0][NVP_GROUPS-1:0][NVP_LANES-1:0][31:0] buffer_q;
+  logic [1:0][NVP_ELEMS-1:0][31:0] buffer_flat;
+
+  // Reduction
+  logic reduce_valid;
+  logic reduce_done;
+  logic [31:0] reduce_result;
+  logic reduce_saturated;
+  logic reduce_busy;
+  nvp_perm_red_e in_op;
+
+  // Pick
+  logic [Outputs-1:0] ready;
+  logic [Outputs-1:0] pick_onehot;
+  logic [OutputW-1:0] pick_index;
+  logic pick_valid;
+  logic pick;
+  logic pick_second;
+  logic [NVP_GROUP_W-1:0] pick_group;
+  nvp_perm_source_t [NVP_LANES-1:0] source;
+  logic [NVP_LANES-1:0][31:0] gathered;
+  write_t pick_write;
+
+  // Write stage
+  logic write_valid_q;
+  write_t write_q;
+  logic [NVP_LANES-1:0][31:0] write_data_q;
+  logic [NVP_LANES-1:0] write_keep;
+  logic may_write;
+  logic write_leave;
+  logic write_free;
+  logic write_done;
+
+  // VMVS
+  logic vmvs_q;
+  logic value_taken_q;
+  logic [NVP_GROUP_W-1:0] elem_group_q;
+  count_t clear_pos_q;
+  logic [NVP_GROUP_W-1:0] clear_group;
+  logic clear_now;
+  nvp_clear_t clear_q;
+  logic in_vmvs;
+  logic [NVP_GROUP_W-1:0] in_elem_group;
+  logic in_elem_past_vl;
+  logic value_push;
+  logic [31:0] value_in;
+  logic vmvs_done;
+
+  logic [ValueDepth-1:0] value_valid_q;
+  nvp_tag_t [ValueDepth-1:0] value_tag_q;
+  logic [ValueDepth-1:0][31:0] value_data_q;
+  logic value_pop;
+
+  // Squash record
+  logic record_valid_q;
+  nvp_tag_t record_tag_q;
+  logic [$clog2(DrainCycles+1)-1:0] record_count_q;
+
+  nvp_done_t done_q;
+  logic sat_set_q;
+
+  // Incoming instruction
+  assign uop = opnd_grp_i.disp.uop;
+  assign in_func = nvp_perm_e'(uop.func);
+  assign in_amount = (uop.src == NVP_SRC_SCAL) ? NVP_VL_W'(uop.scalar0[6:0]) : NVP_VL_W'(uop.imm);
+
+  always_comb begin
+    in_ins.tag = opnd_grp_i.tag;
+    in_ins.func = in_func;
+    in_ins.vd = uop.vd;
+    in_ins.q15 = uop.q15;
+    in_ins.sat = uop.sat_en ? uop.sat : opnd_grp_i.disp.mode.sat;
+    in_ins.vl = opnd_grp_i.disp.mode.vl;
+    in_ins.groups = opnd_grp_i.disp.groups;
+    in_ins.last_mask = opnd_grp_i.disp.last_mask;
+    in_ins.amount = (in_amount > opnd_grp_i.disp.mode.vl) ? opnd_grp_i.disp.mode.vl : in_amount;
+    in_ins.distance = uop.imm[2:0];
+    in_ins.elem = uop.imm[NVP_ELEM_W-1:0];
+    in_ins.scalar = uop.scalar0;
+  end
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      for (int g = 0; g < NVP_GROUPS; g++) begin
+        need_d[k*NVP_GROUPS+g] = nvp_perm_need(in_ins, k[0], NVP_GROUP_W'(g));
+        pending_init[k*NVP_GROUPS+g] = (CountW'(g) < opnd_grp_i.disp.groups) &&
+                                       ((k == 0) ? uop.wr_vd : uop.wr_vd1);
+      end
+    end
+  end
+
+  // Input handshake
+  // A first group waits until the instruction before it has picked every
+  // output, since it overwrites the buffer. Groups of a squashed instruction
+  // are taken and dropped.
+  assign in_stale = (squash_i.valid && !nvp_older(
+      opnd_grp_i.tag, squash_i.tag
+  )) || (record_valid_q && !nvp_older(
+      opnd_grp_i.tag, record_tag_q
+  ));
+  assign all_in = arrived_q == count_t'(ins_q.groups);
+  assign ins_open = ins_active_q && !(all_in && pending_q == '0 && !vmvs_q);
+  assign opnd_ready_o = !opnd_grp_i.first || !ins_open || in_stale;
+  assign accept = opnd_valid_i && opnd_ready_o;
+  assign keep = accept && !in_stale && (opnd_grp_i.first || ins_active_q);
+  assign start = keep && opnd_grp_i.first;
+  assign take = keep && !opnd_grp_i.first;
+  assign drop_ins = squash_i.valid && ins_active_q && !nvp_older(ins_q.tag, squash_i.tag);
+
+  // Buffer
+  always_ff @(posedge clk_i) begin
+    if (keep) begin
+      buffer_q[0][opnd_grp_i.group] <= opnd_data_i[0][NVP_LANES-1:0];
+      buffer_q[1][opnd_grp_i.group] <= opnd_data_i[1][NVP_LANES-1:0];
+    end
+  end
+
+  assign buffer_flat = buffer_q;
+
+  // Instruction state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ins_active_q <= 1'b0;
+      ins_q <= '0;
+      arrived_q <= '0;
+      pending_q <= '0;
+      need_q <= '0;
+    end else begin
+      if (pick) begin
+        pending_q <= pending_q & ~pick_onehot;
+      end
+      if (take) begin
+        arrived_q <= count_t'(opnd_grp_i.group) + 1'b1;
+      end
+      if (drop_ins) begin
+        ins_active_q <= 1'b0;
+        pending_q <= '0;
+      end else if (ins_active_q && !ins_open) begin
+        ins_active_q <= 1'b0;
+      end
+      if (start) begin
+        ins_active_q <= 1'b1;
+        ins_q <= in_ins;
+        arrived_q <= count_t'(opnd_grp_i.group) + 1'b1;
+        pending_q <= pending_init;
+        need_q <= need_d;
+      end
+    end
+  end
+
+  // Reduction
+  always_comb begin
+    unique case (in_func)
+      NVP_PERM_VREDMAX: in_op = NVP_PERM_RED_MAX;
+      NVP_PERM_VREDMIN: in_op = NVP_PERM_RED_MIN;
+      default: in_op = NVP_PERM_RED_SUM;
+    endcase
+  end
+
+  assign reduce_valid = keep && nvp_perm_reduction(in_func);
+
+  nvp_perm_reduce u_reduce (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (reduce_valid),
+      .first_i    (opnd_grp_i.first),
+      .last_i     (opnd_grp_i.last),
+      .mask_i     (opnd_grp_i.mask),
+      .data_i     (opnd_data_i[0][NVP_LANES-1:0]),
+      .op_i       (in_op),
+      .q15_i      (uop.q15),
+      .sat_i      (in_ins.sat),
+      .flush_i    (drop_ins),
+      .done_o     (reduce_done),
+      .result_o   (reduce_result),
+      .saturated_o(reduce_saturated),
+      .busy_o     (reduce_busy)
+  );
+
+  // Pick
+  // An output is ready once its highest input group is in. That group is never
+  // below the output group itself, so the destination group has issued and
+  // its ready bit is clear before we write it.
+  always_comb begin
+    for (int j = 0; j < Outputs; j++) begin
+      ready[j] = pending_q[j] && (count_t'(need_q[j]) < arrived_q) &&
+          (!nvp_perm_reduction(ins_q.func) || reduce_done);
+    end
+  end
+
+  assign pick_onehot = ready & ~(ready - 1'b1);
+  assign pick_valid  = ready != '0;
+
+  always_comb begin
+    pick_index = '0;
+    for (int j = Outputs - 1; j >= 0; j--) begin
+      if (ready[j]) pick_index = OutputW'(j);
+    end
+  end
+
+  assign pick_second = pick_index[OutputW-1];
+  assign pick_group = pick_index[NVP_GROUP_W-1:0];
+  assign pick = pick_valid && write_free && !drop_ins;
+
+  // Crossbar
+  for (genvar lane = 0; lane < NVP_LANES; lane++) begin : g_lane
+    assign source[lane] = nvp_perm_source(ins_q, pick_second, {pick_group, NVP_LANE_W'(lane)});
+
+    always_comb begin
+      if (source[lane].zero) begin
+        gathered[lane] = '0;
+      end else if (source[lane].scalar) begin
+        gathered[lane] = ins_q.scalar;
+      end else if (source[lane].reduce) begin
+        gathered[lane] = reduce_result;
+      end else begin
+        gathered[lane] = buffer_flat[source[lane].index[NVP_ELEM_W]][
+            source[lane].index[NVP_ELEM_W-1:0]];
+      end
+    end
+  end
+
+  always_comb begin
+    pick_write.tag = ins_q.tag;
+    pick_write.vreg = ins_q.vd + NVP_VREG_W'(pick_second);
+    pick_write.group = pick_group;
+    pick_write.mask = (count_t'(pick_group) == count_t'(ins_q.groups - 1'b1)) ?
+        ins_q.last_mask : '1;
+    pick_write.last = (pending_q & ~pick_onehot) == '0 && all_in;
+    pick_write.sat = nvp_perm_reduction(ins_q.func) && reduce_saturated;
+  end
+
+  // Write stage
+  // The request goes out once the horizon allows it and stays until granted.
+  // Lanes that a squash drops leave the mask, and an empty mask drops the group.
+  assign may_write   = nvp_may_write(horizon_i, write_q.tag, write_q.group);
+  assign write_keep  = nvp_squash_mask(squash_i, write_q.tag, write_q.group, write_q.mask);
+  assign write_leave = write_valid_q && may_write && wr_gnt_i;
+  assign write_free  = !write_valid_q || write_leave;
+  assign write_done  = write_leave && write_q.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+      write_q <= '0;
+    end else begin
+      if (pick) begin
+        write_valid_q <= 1'b1;
+        write_q <= pick_write;
+      end else if (write_leave) begin
+        write_valid_q <= 1'b0;
+      end else if (squash_i.valid) begin
+        write_valid_q <= write_valid_q && write_keep != '0;
+        write_q.mask  <= write_keep;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick) begin
+      write_data_q <= gathered;
+    end
+  end
+
+  always_comb begin
+    wrreq_o = '0;
+    wrreq_o.valid = write_valid_q && may_write;
+    wrreq_o.tag = write_q.tag;
+    wrreq_o.vreg = write_q.vreg;
+    wrreq_o.group = write_q.group;
+    wrreq_o.mask = write_q.mask;
+  end
+
+  assign wr_data_o = write_data_q;
+
+  // VMVS element and clears
+  // Groups below the element's group clear as they arrive. Once the element
+  // is read, the later groups clear from the top down and the element's own
+  // group last, so the instruction never shows a cleared group above an
+  // uncleared one that could leave a trap point past its element.
+  assign in_vmvs = in_func == NVP_PERM_VMVS;
+  assign in_elem_past_vl = {1'b0, uop.imm[NVP_ELEM_W-1:0]} >= opnd_grp_i.disp.mode.vl;
+  assign in_elem_group = in_elem_past_vl ? NVP_GROUP_W'(opnd_grp_i.disp.groups - 1'b1) :
+      uop.imm[NVP_ELEM_W-1:NVP_LANE_W];
+  assign value_push = keep && in_vmvs && (opnd_grp_i.group == in_elem_group);
+  assign value_in = in_elem_past_vl ? '0 : opnd_data_i[0][uop.imm[NVP_LANE_W-1:0]];
+
+  always_comb begin
+    if (clear_pos_q < count_t'(elem_group_q)) begin
+      clear_group = NVP_GROUP_W'(clear_pos_q);
+      clear_now   = clear_pos_q < arrived_q;
+    end else begin
+      clear_group = NVP_GROUP_W'(count_t'(ins_q.groups) - 1'b1 - clear_pos_q +
+                                 count_t'(elem_group_q));
+      clear_now = value_taken_q;
+    end
+    clear_now = clear_now && vmvs_q && clear_pos_q < count_t'(ins_q.groups) && !drop_ins;
+  end
+
+  assign vmvs_done = vmvs_q && clear_pos_q == count_t'(ins_q.groups) && all_in && !write_done &&
+                     !drop_ins;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vmvs_q <= 1'b0;
+      value_taken_q <= 1'b0;
+      elem_group_q <= '0;
+      clear_pos_q <= '0;
+      clear_q <= '0;
+    end else begin
+      clear_q <= '0;
+      if (clear_now) begin
+        clear_q.valid <= 1'b1;
+        clear_q.tag   <= ins_q.tag;
+        clear_q.group <= clear_group;
+        clear_pos_q   <= clear_pos_q + 1'b1;
+      end
+      if (value_push) begin
+        value_taken_q <= 1'b1;
+      end
+      if (vmvs_done || drop_ins) begin
+        vmvs_q <= 1'b0;
+      end
+      if (start) begin
+        vmvs_q <= in_vmvs;
+        value_taken_q <= value_push;
+        elem_group_q <= in_elem_group;
+        clear_pos_q <= count_t'(opnd_grp_i.group);
+      end
+    end
+  end
+
+  assign clear_o   = clear_q;
+
+  // VMVS values
+  // Values wait in program order for the commit of their VMVS. Every VMVS
+  // holds a result slot, so the queue has as many entries as there are slots.
+  assign value_pop = commit_i.valid && value_valid_q[0] && (commit_i.tag == value_tag_q[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_valid_q <= '0;
+      value_tag_q   <= '0;
+    end else begin
+      logic [ValueDepth-1:0] valid;
+      nvp_tag_t [ValueDepth-1:0] tag;
+      valid = value_valid_q;
+      tag   = value_tag_q;
+      if (value_pop) begin
+        valid = valid >> 1;
+        tag   = tag >> $bits(nvp_tag_t);
+      end
+      if (squash_i.valid) begin
+        for (int k = 0; k < ValueDepth; k++) begin
+          valid[k] = valid[k] && nvp_older(tag[k], squash_i.tag);
+        end
+      end
+      if (value_push && !drop_ins) begin
+        for (int k = ValueDepth - 1; k >= 0; k--) begin
+          if (!valid[k] && (k == 0 || valid[k-1])) begin
+            valid[k] = 1'b1;
+            tag[k]   = opnd_grp_i.tag;
+          end
+        end
+      end
+      value_valid_q <= valid;
+      value_tag_q   <= tag;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [ValueDepth-1:0][31:0] data;
+    logic [ValueDepth-1:0] valid;
+    data  = value_data_q;
+    valid = value_valid_q;
+    if (value_pop) begin
+      data  = data >> 32;
+      valid = valid >> 1;
+    end
+    if (value_push) begin
+      for (int k = ValueDepth - 1; k >= 0; k--) begin
+        if (!valid[k] && (k == 0 || valid[k-1])) data[k] = value_in;
+      end
+    end
+    value_data_q <= data;
+  end
+
+  assign result_push_o = value_pop;
+  assign result_data_o = value_data_q[0];
+
+  // Squash record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_q <= 1'b0;
+      record_tag_q   <= '0;
+      record_count_q <= '0;
+    end else if (squash_i.valid) begin
+      record_valid_q <= 1'b1;
+      record_tag_q   <= squash_i.tag;
+      record_count_q <= ($clog2(DrainCycles + 1))'(DrainCycles);
+    end else if (record_valid_q) begin
+      if (record_count_q != '0) begin
+        record_count_q <= record_count_q - 1'b1;
+      end else if (!opnd_valid_i) begin
+        record_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Done and saturation flag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+      sat_set_q <= 1'b0;
+    end else begin
+      done_q.valid <= write_done || vmvs_done;
+      done_q.tag <= write_done ? write_q.tag : ins_q.tag;
+      sat_set_q <= write_leave && write_q.sat;
+    end
+  end
+
+  assign done_o = done_q;
+  assign sat_set_o = sat_set_q;
+  assign busy_o = ins_active_q || write_valid_q || reduce_busy || done_q.valid || clear_q.valid ||
+                  sat_set_q || (|value_valid_q) || record_valid_q;
+
+  // handshakes
+  `NVP_ASSERT_KNOWN(OpndValidKnown, opnd_valid_i)
+  `NVP_ASSERT_KNOWN(WrGntKnown, wr_gnt_i)
+  `NVP_ASSERT_KNOWN(SquashValidKnown, squash_i.valid)
+  `NVP_ASSERT(OpndIsPerm, !opnd_valid_i || (uop.unit == NVP_UNIT_PERM))
+  `NVP_ASSERT(
+      OpndFuncKnown,
+      !opnd_valid_i || (uop.func inside {NVP_PERM_VSLUP, NVP_PERM_VSLDN, NVP_PERM_VREDSUM, NVP_PERM_VREDMAX, NVP_PERM_VREDMIN, NVP_PERM_VZIP, NVP_PERM_VUNZIP, NVP_PERM_VBFLY, NVP_PERM_VMV, NVP_PERM_VSPLAT, NVP_PERM_VMVS, NVP_PERM_VINS}))
+  `NVP_ASSERT(OpndStable, opnd_valid_i && !opnd_ready_o |=> opnd_valid_i && $stable(opnd_grp_i))
+  `NVP_ASSERT(WrReqStable,
+              (wrreq_o.valid && !wr_gnt_i && !squash_i.valid) |=> (wrreq_o.valid && $stable
+              (wrreq_o) && $stable(wr_data_o)))
+  `NVP_ASSERT(WrReqAllowed, !wrreq_o.valid || nvp_may_write(horizon_i, wrreq_o.tag, wrreq_o.group))
+  `NVP_ASSERT(GntOnlyOnRequest, !wr_gnt_i || wrreq_o.valid)
+  `NVP_ASSERT(NoWriteOfSquashed, !(write_leave && squash_i.valid) || (write_keep == write_q.mask))
+
+  // input order
+  `NVP_ASSERT(InGroupOrder,
+              !take || (opnd_grp_i.tag == ins_q.tag && count_t'(opnd_grp_i.group) == arrived_q))
+  `NVP_ASSERT(FirstWhenClosed, !start || !ins_open)
+  `NVP_ASSERT(
+      GroupsInRange,
+      !start || (opnd_grp_i.disp.groups != '0 && opnd_grp_i.disp.groups <= count_t'(NVP_GROUPS)))
+  `NVP_ASSERT(
+      OnlyVmvsTraps,
+      !(squash_i.valid && ins_active_q && squash_i.tag == ins_q.tag) || (ins_q.func == NVP_PERM_VMVS))
+
+  // every output group once, after its destination group issued
+  `NVP_ASSERT(PickPending, !pick || $onehot(pick_onehot & pending_q))
+  `NVP_ASSERT(PickAfterIssue, !pick || (count_t'(pick_group) < arrived_q))
+  `NVP_ASSERT(PickInRange, !pick || (count_t'(pick_group) < count_t'(ins_q.groups)))
+  `NVP_ASSERT(DoneAfterLastPick,
+              !done_q.valid || !(ins_active_q && ins_q.tag == done_q.tag && pending_q != '0))
+
+  // VMVS
+  `NVP_ASSERT(ClearInRange, !clear_q.valid || (count_t'(clear_q.group) < count_t'(ins_q.groups)))
+  `NVP_ASSERT(ClearAfterValue,
+              !(clear_now && clear_pos_q >= count_t'(elem_group_q)) || value_taken_q)
+  `NVP_ASSERT(ValueNoOverflow, !value_push || !value_valid_q[ValueDepth-1] || value_pop)
+  `NVP_ASSERT(ValuePacked, (value_valid_q & (value_valid_q + 1'b1)) == '0)
+  `NVP_ASSERT(ValueCommitAtHead, !commit_i.valid || value_pop || !(value_valid_q[0] && nvp_older(
+              value_tag_q[0], commit_i.tag)))
+
+  `NVP_COVER(GrantStall, wrreq_o.valid && !wr_gnt_i)
+  `NVP_COVER(HorizonStall, write_valid_q && !may_write)
+  `NVP_COVER(FullRate, pick && write_leave)
+  `NVP_COVER(OutOfOrderPick, pick && pick_group != NVP_GROUP_W'(arrived_q - 1'b1))
+  `NVP_COVER(VmvsCommit, value_pop)
+  `NVP_COVER(SquashDropsInstruction, drop_ins)
+  `NVP_COVER(StaleGroupDropped, accept && in_stale)
+
+endmodule

@@ -1,0 +1,184 @@
+// Types and index rules shared by the permute unit and its parts
+package nvp_perm_pkg;
+  import nvp_pkg::*;
+
+  // Output groups of one instruction, VD groups first, then VD+1
+  localparam int unsigned NVP_PERM_OUTPUTS = 2 * NVP_GROUPS;
+  localparam int unsigned NVP_PERM_OUTPUT_W = $clog2(NVP_PERM_OUTPUTS);
+
+  // Element index into the staging buffer, VS1 below VS2
+  localparam int unsigned NVP_PERM_INDEX_W = NVP_ELEM_W + 1;
+
+  // Reduction value of one lane: a Q31 element or the high Q15 half in the
+  // wide field, the low Q15 half in the narrow one. 64 elements need six bits
+  // of growth, and one more keeps the sign.
+  localparam int unsigned NVP_PERM_WIDE_W = 40;
+  localparam int unsigned NVP_PERM_NARROW_W = 24;
+
+  typedef struct packed {
+    logic signed [NVP_PERM_WIDE_W-1:0]   wide;
+    logic signed [NVP_PERM_NARROW_W-1:0] narrow;
+  } nvp_perm_value_t;
+
+  typedef enum logic [1:0] {
+    NVP_PERM_RED_SUM = 2'd0,
+    NVP_PERM_RED_MAX = 2'd1,
+    NVP_PERM_RED_MIN = 2'd2
+  } nvp_perm_red_e;
+
+  // The instruction that the unit is working on
+  typedef struct packed {
+    nvp_tag_t tag;
+    nvp_perm_e func;
+    logic [NVP_VREG_W-1:0] vd;
+    logic q15;
+    logic sat;
+    logic [NVP_VL_W-1:0] vl;
+    logic [NVP_GROUP_W:0] groups;
+    logic [NVP_LANES-1:0] last_mask;
+    logic [NVP_VL_W-1:0] amount;
+    logic [2:0] distance;
+    logic [NVP_ELEM_W-1:0] elem;
+    logic [31:0] scalar;
+  } nvp_perm_ins_t;
+
+  // Where one output element comes from
+  typedef struct packed {
+    logic zero;
+    logic scalar;
+    logic reduce;
+    logic [NVP_PERM_INDEX_W-1:0] index;
+  } nvp_perm_source_t;
+
+  function automatic logic nvp_perm_reduction(nvp_perm_e func);
+    return func inside {NVP_PERM_VREDSUM, NVP_PERM_VREDMAX, NVP_PERM_VREDMIN};
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The two index rules read only the fields of the instruction they need.
+
+  // Highest input group that output group group of VD (second clear) or VD+1
+  // (second set) needs. It is never below the output group itself, so an
+  // output is written only after its destination group has issued.
+  function automatic logic [NVP_GROUP_W-1:0] nvp_perm_need(nvp_perm_ins_t ins, logic second,
+                                                           logic [NVP_GROUP_W-1:0] group);
+    logic [7:0] vl;
+    logic [7:0] amount;
+    logic [7:0] low;
+    logic [7:0] high;
+    logic [7:0] last;
+    logic [7:0] reach;
+    logic [7:0] fill;
+    logic [7:0] stride;
+    logic [NVP_GROUP_W-1:0] top;
+    logic [NVP_GROUP_W-1:0] need;
+
+    vl = 8'(ins.vl);
+    amount = 8'(ins.amount);
+    low = {2'b00, group, 3'b000};
+    high = low + 8'd7;
+    last = vl - 8'd1;
+    if (high > last) high = last;
+    top = NVP_GROUP_W'(ins.groups - 1'b1);
+    stride = 8'd1 << ins.distance;
+    need = group;
+
+    unique case (ins.func)
+      NVP_PERM_VSLUP: begin
+        if (low < amount) begin
+          fill = (high < amount) ? high : amount - 8'd1;
+          need = NVP_GROUP_W'((vl - amount + fill) >> 3);
+        end
+      end
+      NVP_PERM_VSLDN: begin
+        reach = high + amount;
+        if (reach > last) reach = last;
+        need = NVP_GROUP_W'(reach >> 3);
+      end
+      NVP_PERM_VZIP: begin
+        reach = high + (second ? vl : 8'd0);
+        need  = NVP_GROUP_W'(reach >> 4);
+      end
+      NVP_PERM_VUNZIP: begin
+        reach = {high[6:0], second};
+        if (reach < vl) begin
+          need = NVP_GROUP_W'(reach >> 3);
+        end else if ({low[6:0], second} < vl) begin
+          need = top;
+        end else begin
+          need = NVP_GROUP_W'((reach - vl) >> 3);
+        end
+      end
+      NVP_PERM_VBFLY: begin
+        if (second && ins.distance >= 3'd3 && (low & stride) == '0) begin
+          reach = low + stride;
+          need  = (reach > last) ? top : NVP_GROUP_W'(reach >> 3);
+        end
+      end
+      NVP_PERM_VREDSUM, NVP_PERM_VREDMAX, NVP_PERM_VREDMIN: need = top;
+      default: ;
+    endcase
+
+    if (need < group) need = group;
+    return need;
+  endfunction
+
+  // Source of element i of VD (second clear) or VD+1 (second set)
+  function automatic nvp_perm_source_t nvp_perm_source(nvp_perm_ins_t ins, logic second,
+                                                       logic [NVP_ELEM_W-1:0] i);
+    nvp_perm_source_t source;
+    logic [7:0] vl;
+    logic [7:0] amount;
+    logic [7:0] at;
+    logic [7:0] stride;
+    logic partner;
+
+    vl = 8'(ins.vl);
+    amount = 8'(ins.amount);
+    stride = 8'd1 << ins.distance;
+    partner = (8'(i) & stride) != '0;
+    source = '0;
+    at = 8'(i);
+
+    unique case (ins.func)
+      NVP_PERM_VSLUP: begin
+        if (8'(i) >= amount) begin
+          at = 8'(i) - amount;
+        end else begin
+          at = vl - amount + 8'(i) + 8'd64;
+        end
+      end
+      NVP_PERM_VSLDN: begin
+        at = 8'(i) + amount;
+        if (at >= vl) at = at - vl + 8'd64;
+      end
+      NVP_PERM_VZIP: begin
+        at = 8'(i) + (second ? vl : 8'd0);
+        at = {1'b0, at[0], at[6:1]};
+      end
+      NVP_PERM_VUNZIP: begin
+        at = {1'b0, i, second};
+        if (at >= vl) at = at - vl + 8'd64;
+      end
+      NVP_PERM_VBFLY: begin
+        if (!second) begin
+          at = partner ? 8'(i) - stride + 8'd64 : 8'(i);
+        end else if (partner) begin
+          at = 8'(i) + 8'd64;
+        end else begin
+          at = 8'(i) + stride;
+          source.zero = at >= vl;
+        end
+      end
+      NVP_PERM_VSPLAT: source.scalar = 1'b1;
+      NVP_PERM_VINS: source.scalar = i == ins.elem;
+      NVP_PERM_VREDSUM, NVP_PERM_VREDMAX, NVP_PERM_VREDMIN: source.reduce = 1'b1;
+      default: ;
+    endcase
+
+    source.index = NVP_PERM_INDEX_W'(at);
+    return source;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
