@@ -124,9 +124,12 @@ module nvp_issue
   assign disp_ready_o = !squash_i && occupancy != (SlotW + 1)'(Slots) &&
                         (!disp_sync || (occupancy == '0 && lsu_quiet_i));
   assign disp_fire = disp_valid_i && disp_ready_o;
+  // VMVS holds the horizon until nvp_perm has read its element, so that its
+  // commit finds the value waiting.
   assign disp_may_trap = disp_i.uop.unit == NVP_UNIT_LSU ||
                          (disp_i.uop.unit == NVP_UNIT_FMA &&
-                          (disp_i.mode.trap_ovf || disp_i.mode.trap_inv));
+                          (disp_i.mode.trap_ovf || disp_i.mode.trap_inv)) ||
+                         (disp_i.uop.unit == NVP_UNIT_PERM && disp_i.uop.func == NVP_PERM_VMVS);
   assign disp_elem = disp_i.addr[NVP_ELEM_W-1:0];
 
   always_comb begin

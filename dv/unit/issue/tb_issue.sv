@@ -604,9 +604,10 @@ module tb_issue;
       pipe[f].push_back('{ins: ins, group: g, finish: cycle + rnd(1, cfg.latency_max)});
       if (ins.may_trap && clears_on) begin
         int port;
-        port = ins.port == NVP_FU_LSU ? NVP_CP_LSU : NVP_CP_FMA;
+        port = ins.port == NVP_FU_LSU ? NVP_CP_LSU :
+               ins.port == NVP_FU_PERM ? NVP_CP_PERM : NVP_CP_FMA;
         clear_list[port].push_back('{ins: ins, group: g, time_at: cycle + rnd(1, cfg.clear_max),
-                                   fault_first: chance(cfg.fault_pct)});
+                                   fault_first: port != NVP_CP_PERM && chance(cfg.fault_pct)});
       end
     end
 
@@ -651,7 +652,8 @@ module tb_issue;
       ins.groups = int'(disp.groups);
       ins.port = ins.groups != 0 ? port_of(disp.uop.unit) : -1;
       ins.may_trap = disp.uop.unit == NVP_UNIT_LSU ||
-                     (disp.uop.unit == NVP_UNIT_FMA && (disp.mode.trap_ovf || disp.mode.trap_inv));
+                     (disp.uop.unit == NVP_UNIT_FMA && (disp.mode.trap_ovf || disp.mode.trap_inv)) ||
+                     (disp.uop.unit == NVP_UNIT_PERM && disp.uop.func == 5'(NVP_PERM_VMVS));
       if (disp.uop.unit == NVP_UNIT_LSU) begin
         ins.done_port = disp.uop.func == 5'(NVP_LSU_VST) ? NVP_DP_STORE : NVP_DP_LOAD;
       end else begin
