@@ -98,6 +98,10 @@ module nvp_top
   logic                                                                       result_wait;
   logic                                                                       result_push;
   logic            [                31:0]                                     result_data;
+  logic                                                                       loop_result_push;
+  logic            [                31:0]                                     loop_result_data;
+  logic                                                                       perm_result_push;
+  logic            [                31:0]                                     perm_result_data;
 
   // dispatch
   logic                                                                       disp_valid;
@@ -156,6 +160,8 @@ module nvp_top
   logic                                                                       loop_busy;
   logic                                                                       issue_busy;
   logic                                                                       mac_busy;
+  logic                                                                       perm_busy;
+  logic                                                                       perm_sat_set;
   logic                                                                       lsu_busy;
   logic                                                                       lsu_quiet;
   logic                                                                       trap_busy;
@@ -178,9 +184,14 @@ module nvp_top
       .rst_no(rst_n)
   );
 
-  assign busy = loop_busy || issue_busy || mac_busy || lsu_busy || trap_busy;
-  assign quiescent = lsu_quiet && !mac_busy && !issue_busy;
-  assign flags_set = {sat_set, 4'b0000};
+  assign busy = loop_busy || issue_busy || mac_busy || perm_busy || lsu_busy || trap_busy;
+  assign quiescent = lsu_quiet && !mac_busy && !perm_busy && !issue_busy;
+  assign flags_set = {sat_set || perm_sat_set, 4'b0000};
+
+  // GETA and RET results come from nvp_loop at their commit, VMVS values from
+  // nvp_perm at theirs. Only one instruction commits per cycle.
+  assign result_push = loop_result_push || perm_result_push;
+  assign result_data = perm_result_push ? perm_result_data : loop_result_data;
 
   nvp_cmdq u_cmdq (
       .clk_i             (clk_i),
@@ -250,8 +261,8 @@ module nvp_top
       .result_slot_free_i(result_slot_free),
       .result_alloc_o    (result_alloc),
       .result_wait_o     (result_wait),
-      .result_push_o     (result_push),
-      .result_data_o     (result_data),
+      .result_push_o     (loop_result_push),
+      .result_data_o     (loop_result_data),
       .disp_valid_o      (disp_valid),
       .disp_o            (disp),
       .disp_ready_i      (disp_ready),
@@ -356,21 +367,40 @@ module nvp_top
       .busy_o      (lsu_busy)
   );
 
+  nvp_perm #(
+      .Lanes(Lanes)
+  ) u_perm (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .opnd_valid_i (opnd_valid[NVP_FU_PERM]),
+      .opnd_grp_i   (opnd_grp[NVP_FU_PERM]),
+      .opnd_data_i  (opnd_data[NVP_FU_PERM]),
+      .opnd_ready_o (opnd_ready[NVP_FU_PERM]),
+      .wrreq_o      (wrreq[NVP_WP_PERM]),
+      .wr_data_o    (wr_data[NVP_WP_PERM]),
+      .wr_gnt_i     (wr_gnt[NVP_WP_PERM]),
+      .horizon_i    (horizon),
+      .squash_i     (squash),
+      .commit_i     (commit),
+      .clear_o      (clear[NVP_CP_PERM]),
+      .done_o       (done[NVP_DP_PERM]),
+      .result_push_o(perm_result_push),
+      .result_data_o(perm_result_data),
+      .sat_set_o    (perm_sat_set),
+      .busy_o       (perm_busy)
+  );
+
   // binary32, rotator and permute units are not built yet
   assign opnd_ready[NVP_FU_FMA] = 1'b0;
   assign opnd_ready[NVP_FU_ROT] = 1'b0;
-  assign opnd_ready[NVP_FU_PERM] = 1'b0;
   assign wrreq[NVP_WP_FMA] = '0;
   assign wrreq[NVP_WP_ROT0] = '0;
   assign wrreq[NVP_WP_ROT1] = '0;
-  assign wrreq[NVP_WP_PERM] = '0;
   assign wr_data[NVP_WP_FMA] = '0;
   assign wr_data[NVP_WP_ROT0] = '0;
   assign wr_data[NVP_WP_ROT1] = '0;
-  assign wr_data[NVP_WP_PERM] = '0;
   assign done[NVP_DP_FMA] = '0;
   assign done[NVP_DP_ROT] = '0;
-  assign done[NVP_DP_PERM] = '0;
   assign clear[NVP_CP_FMA] = '0;
 
   nvp_trap u_trap (
@@ -447,6 +477,7 @@ module nvp_top
   `NVP_ASSERT_KNOWN(CmdReadyKnown, cmd_ready_o, clk_i, rst_n)
   `NVP_ASSERT_KNOWN(ResultValidKnown, res_valid_o, clk_i, rst_n)
   `NVP_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_n)
+  `NVP_ASSERT(OneResultPush, !(loop_result_push && perm_result_push), clk_i, rst_n)
   `NVP_ASSERT(ResultStable, res_valid_o && !res_ready_i |=> res_valid_o && $stable(res_data_o),
               clk_i, rst_n)
 
