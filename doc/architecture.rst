@@ -42,7 +42,8 @@ nvp_mac      Q31 and Q15-pair multiply-accumulate with 80-bit accumulators,
              fixed-point arithmetic and logic
 nvp_fma      binary32 fused multiply-add (not built yet)
 nvp_cordic   Four pipelined rotators (not built yet)
-nvp_perm     Slides, reductions, interleave, butterfly exchange (not built yet)
+nvp_perm     Slides, reductions, interleave, butterfly exchange, moves, through
+             a vector-wide staging buffer
 nvp_lsu      Address generation, whole-group checks, bank queues, store buffer
 nvp_tcm      16 word-interleaved banks and the AXI slot
 nvp_trap     Clearance, horizon and commit; traps, interrupts and counters later
@@ -76,8 +77,9 @@ Commit and the horizon
 ----------------------
 
 An instruction that cannot trap is cleared at dispatch. A load or store clears
-group by group as its addresses pass their checks, and a binary32 instruction
-with traps enabled clears at its rounding stage. The horizon is the oldest
+group by group as its addresses pass their checks, a binary32 instruction
+with traps enabled clears at its rounding stage, and a VMVS clears once the
+permute unit has read its element. The horizon is the oldest
 instruction that has not cleared. Every architectural write waits for it: a
 group may write once its instruction is older than the horizon, or is the
 horizon and has cleared that group. Instructions older than the horizon commit

@@ -552,10 +552,20 @@ FUNC        Effect
 An output group that needs a later input group (a slide down, an unzip or a
 reduction) is written once that input has been read.
 
+A source element at or above VL reads as 0. This happens for the partner of a
+VBFLY pair that lies past VL, and for VMVS when IMM[5:0] is at or above VL.
+VINS with IMM[5:0] at or above VL replaces nothing. A VREDSUM that saturates
+sets the saturation flag.
+
+VMVS returns its element like GETA and RET return theirs (see "Scalar
+results"). It is held at the horizon until the permute unit has read the
+element, so younger instructions do not write until then, and a host interrupt
+can stop at a VMVS and run it again on resume.
+
 Scalar results
 --------------
 
-GETA and RET produce one 32-bit result each. A result takes a slot of the
+GETA, RET and VMVS produce one 32-bit result each. A result takes a slot of the
 result FIFO when its instruction is dispatched and becomes visible on the
 result port when the instruction commits. The FIFO has the number of slots
 given in ID.SLOTS (8). A squash frees the slots of squashed instructions. The

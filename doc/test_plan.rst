@@ -29,6 +29,11 @@ unit-vrf            Every operand against a register file model, age order of
 unit-mac            Every fixed-point function in both formats, every rounding
                     and saturation choice, readout shifts, accumulator mapping,
                     write-grant and horizon stalls
+unit-perm           Every permute function at VL 64 and at small and odd VL,
+                    every butterfly distance, slide amounts up to and past VL,
+                    Q15 and Q31 reductions with saturation and wrap, VMVS
+                    clears and results at commit, output rate, squash, reset
+                    in mid-stream
 unit-lsu            Bank conflicts, one-bank strides, repeated indexed
                     addresses, circular wrap inside a group, store then load,
                     every check with its first failing lane, the AXI slot

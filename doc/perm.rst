@@ -1,0 +1,255 @@
+Permute unit (nvp_perm)
+=======================
+
+nvp_perm runs every UNIT 4 instruction. Unlike the other units, an output
+group of a permute instruction can need input groups other than its own (a
+slide down needs the next group, a reduction needs all of them), so we collect
+the instruction's input groups in a staging buffer that holds two whole
+vectors, VS1 and VS2. Output groups are then gathered from the buffer through a
+crossbar, one per cycle, in whatever order their inputs allow. Reductions run
+beside the buffer in a pipelined tree.
+
+=================== ============================================================
+File                Contents
+=================== ============================================================
+nvp_perm_pkg.sv     The instruction record, the need rule (highest input group
+                    of each output group) and the source rule (where each
+                    output element comes from)
+nvp_perm.sv         Input handshake, staging buffer, pending outputs, pick,
+                    crossbar, write stage, VMVS clears and value queue, squash
+nvp_perm_reduce.sv  Reduction tree, running value, saturation or wrap
+=================== ============================================================
+
+Ports
+-----
+
+The operand and write ports follow nvp_mac.
+
+==================== ===== ==========================================================
+Port                 Dir   Meaning
+==================== ===== ==========================================================
+``opnd_valid_i``     in    An operand group from nvp_vrf is offered
+``opnd_grp_i``       in    Its tag, group, first and last flags, lane mask and the
+                           dispatched instruction
+``opnd_data_i``      in    VS1 in slot 0, VS2 in slot 1 (slot 2 is not used)
+``opnd_ready_o``     out   The group is taken
+``wrreq_o``          out   Register write request, held with ``wr_data_o`` until
+                           ``wr_gnt_i``
+``wr_gnt_i``         in    The write reaches the bank this cycle
+``horizon_i``        in    The horizon, for ``nvp_may_write``
+``squash_i``         in    Squash at a trap point
+``commit_i``         in    The instruction committing this cycle
+``clear_o``          out   A group of a VMVS has cleared (clear port
+                           ``NVP_CP_PERM``)
+``done_o``           out   One pulse per instruction once all its effects are done
+``result_push_o``    out   A VMVS commits, and ``result_data_o`` goes into the
+                           result FIFO
+``sat_set_o``        out   A saturated VREDSUM group was written
+``busy_o``           out   Work is held in the unit
+==================== ===== ==========================================================
+
+Operation
+---------
+
+The instruction's groups arrive in group order, each with VS1 and VS2 of that
+group, and are written into the buffer at the group's place. The first group
+of an instruction also loads the instruction record (function, VD, VL, slide
+amount clipped to VL, butterfly distance, element index, S0) and a need table
+with one entry per output group: the highest input group that the output
+needs. Outputs of VD are entries 0 to 7 and outputs of VD+1 are entries 8 to
+15, and each has a pending bit.
+
+Every cycle we pick the lowest pending output whose need is below the count
+of groups that have arrived. The crossbar works out the source of each of its
+eight lanes from the source rule and reads it from the 128-element buffer (or
+takes S0, zero or the reduction result), and the group goes to the write
+stage. The write stage asks for the register write once ``nvp_may_write``
+allows it and holds the request until it is granted. A pick needs a free write
+stage, so one output group leaves per cycle when grants come every cycle.
+
+The need of an output group is never below the group itself. An output is
+therefore written only after its own group has arrived, which means that
+nvp_issue has issued that group and cleared the destination ready bits of VD
+and VD+1 for it. The pending bit makes sure each output group is written
+exactly once.
+
+================ ===============================================================
+Function         Highest input group needed by output group o
+================ ===============================================================
+VMV, VINS,       o
+VSPLAT
+VSLUP            o, or the group of VS2 element ``VL-s+i`` for the highest i
+                 below s in the group, when the group starts below s
+VSLDN            The group of element ``min(8o+7+s, VL-1)``
+VZIP             The group of sequence element ``(8o+7)/2`` (VD) or
+                 ``(8o+7+VL)/2`` (VD+1), at least o
+VUNZIP           The group of the highest element of VS1 followed by VS2 that
+                 the output reads, at least o
+VBFLY            o, except VD+1 at a distance of 8 or more when bit d of 8o is
+                 clear: group ``o + d/8`` (capped at the last group)
+Reductions       The last group, and the reduction must have finished
+================ ===============================================================
+
+For example, VSLUP with s = 1 at VL 64 writes groups 1 to 7 as their inputs
+arrive, and group 0 (which takes VS2 element 63) right after group 7. VSLDN
+with s = 9 writes group 0 once group 2 is in.
+
+When nothing stalls, a group accepted in cycle t can be picked in cycle t+1 and
+asks for its write in cycle t+2. VMV, slides and VBFLY at VL 64 write one group
+per cycle once their inputs are in (VBFLY writes 16 groups from 8 inputs, so
+its input waits in nvp_vrf's collector). The unit testbench measures this.
+
+The first group of the next instruction overwrites the buffer, so it is
+taken only when the current instruction has picked every output and, for a
+VMVS, sent its clears and its done. This is decided from registers only, so
+that ``opnd_ready_o`` does not depend on ``wr_gnt_i`` or the horizon. It costs
+one cycle at each instruction boundary: at VL 64 back-to-back VMVs write 8
+groups every 9 cycles.
+
+Reductions
+----------
+
+Every input group of a reduction also enters the reduction pipeline. A lane
+value has a 40-bit field (the Q31 element, or the high Q15 half) and a 24-bit
+field (the low Q15 half), which hold the exact sum of 64 elements. Lanes past
+VL take the identity of the operation (0, the most negative or the most
+positive value).
+
+============ ===================================================================
+Stage        Work
+============ ===================================================================
+1            Eight lane values to four (pairwise sum, maximum or minimum)
+2            Four to two
+3            Two to one
+4            The group's value folded into the running value
+============ ===================================================================
+
+Each stage has one 40-bit adder or comparator in its path. The result is
+saturated or wrapped to 32 bits, or per Q15 half, on its way into the
+crossbar, and a clamped VREDSUM writes with its saturation flag. The first
+output of a reduction asks for its write five cycles after the last input group
+is accepted.
+
+VMVS
+----
+
+VMVS writes no register. Its element goes to the result port at its commit, in
+program order with GETA and RET. nvp_issue dispatches it as an instruction
+that can trap, so it stays uncleared and cannot commit until nvp_perm has read
+the element and cleared its groups through ``NVP_CP_PERM``. The value waits in
+a queue of eight entries (one per result slot, since every VMVS holds one).
+When ``commit_i`` names the tag at the head of the queue, ``result_push_o``
+moves the value into the result FIFO, in the slot that nvp_loop allocated at
+dispatch. An element at or above VL gives 0.
+
+The groups clear in this order: groups below the element's group as they
+arrive, then, once the element has been read, the later groups from the top
+down, and the element's group last. Until the element is read, every cleared
+group is an arrived one, so a host interrupt that stops at the VMVS finds its
+trap point at or below the element's group and the resumed VMVS reads the
+element again. After the element is read, the element's group stays uncleared
+until every other group has cleared, so the instruction goes from that state
+straight to fully cleared and the trap point can no longer fall past the
+element. For example, at VL 64 with element 20, groups 0 and 1 clear as they
+arrive, then groups 7, 6, 5, 4 and 3 clear in the cycles after group 2
+arrives, whether or not they have issued, and group 2 clears last.
+
+``done_o`` for a VMVS follows once all its groups have arrived and all clears
+have been sent. If a write's done falls in the same cycle, the VMVS waits one
+cycle.
+
+Squash
+------
+
+When ``squash_i.valid`` is set, the current instruction is dropped if it is
+the trapping instruction or younger (the only permute instruction that can be
+the trapping one is a VMVS, which writes nothing). The group in the write
+stage is masked with ``nvp_squash_mask``, and dropped if no lane is left. Value
+queue entries of the trapping and younger instructions are dropped, and so is
+the operand group offered in the squash cycle if it belongs to one of them.
+
+Groups of a squashed instruction can still be in nvp_vrf's operand collector
+after the squash, and a group issued in the squash cycle is offered two cycles
+later. We therefore keep the squash tag and take and drop every arriving group
+that it would have dropped, until three cycles have passed and no group is
+offered, which means the collector is empty. This relies on nothing issuing
+between a squash and the resume. ``busy_o`` stays high meanwhile, so
+QUIESCENT waits for it. A clear in flight in the squash cycle is still
+presented in that cycle.
+
+Assertions
+----------
+
+============================ ===================================================
+Assertion                    Meaning
+============================ ===================================================
+``WrReqStable``              A write request and its data hold until granted
+``WrReqAllowed``             No write request ahead of the horizon
+``GntOnlyOnRequest``         No grant without a request
+``NoWriteOfSquashed``        No write of lanes that a squash drops
+``InGroupOrder``             Groups of an instruction arrive in order, no gaps
+``FirstWhenClosed``          A new instruction starts only when the last one has
+                             picked everything
+``PickPending``,             Each pick is a pending output, of a group that has
+``PickAfterIssue``,          arrived, inside the instruction
+``PickInRange``
+``ClearAfterValue``          No clear at or above the element's group before the
+                             element is read
+``ValueNoOverflow``,         The value queue never overflows, stays packed and
+``ValuePacked``,             is popped only at its head's commit
+``ValueCommitAtHead``
+``OnlyVmvsTraps``            Only a VMVS can be the trapping instruction
+============================ ===================================================
+
+Unit test
+---------
+
+``make unit-perm`` runs ``dv/unit/perm/tb_perm.sv`` against its own model of
+the permute functions, written from the interface specification as loops over
+elements (for example VBFLY walks the pairs (i, i+d) with bit d of i clear).
+Before the run the model is checked against hand-worked answers. The
+testbench feeds groups as nvp_vrf would, models the horizon (which stops at
+every VMVS until its clears are done) and commits in program order behind it.
+
+==================== ===========================================================
+Phase                Contents
+==================== ===========================================================
+Functions            Every function at VL 64, at VL 1, 3, 7, 8, 9, 13 and 63,
+                     and VZIP and VUNZIP at VL 2, 6, 8, 10 and 62
+Butterflies          Every distance from 1 to 32 at VL 64 and at small VL
+Slides               Amounts 0, 1, 7, 8, 9, VL-1, VL, above VL and 127, by IMM
+                     and by S0, both directions
+Elements             VMVS and VINS with the element below, at and above VL
+Reductions           Q31 and Q15, saturating and wrapping, with data at full
+                     scale
+Rate                 VMV, VSLUP, VSLDN and VBFLY at VL 64 with no stalls. The
+                     writes of each instruction must come in consecutive
+                     cycles
+Squash               A VMVS squashed at its trap point, and an instruction
+                     squashed before its first group, with stale groups after
+Random               3,000 instructions with input gaps, grant stalls and
+                     horizon holds, and a reset in mid-instruction
+==================== ===========================================================
+
+Every write is checked for its tag, register, group, mask and data, for being
+the first write of that group, for coming after that group has arrived and
+for the horizon. Each VMVS clear is checked for its order, ``done_o`` for
+coming once after every write and clear, the result at each VMVS commit for
+its value, and the saturation flag for following each saturated write within
+two cycles. A reduction must ask for its first write within six cycles of its
+last input when no grant or horizon stall comes in between.
+
+Limitations
+-----------
+
+- A first group waits for the previous instruction to pick all its outputs,
+  which loses a cycle per instruction.
+- The crossbar is a 128-to-1 multiplexer per lane, about 32,000 two-input
+  multiplexer cells, and the buffer is 4,096 flops. Neither has been through
+  synthesis.
+- The drop of stale groups after a squash depends on the collector's latency
+  in nvp_vrf. A squash input to nvp_vrf would make it unnecessary.
+- A resumed VMVS is assumed to enter with the groups below its resume group
+  already cleared. nvp_perm clears only the groups it receives.
+- With an odd VL, VZIP and VUNZIP follow the same element rule, which the
+  specification leaves open.

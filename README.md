@@ -84,6 +84,9 @@ read_slang) are taken from the machine.
 - Unit-stride, strided, circular and indexed loads and stores with whole-group
   checks, per-bank queues, store buffer and the 16-bank TCM with its AXI slot
   (nvp_lsu, nvp_tcm).
+- Slides with fill from a second vector, Q31 and Q15 reductions, complex
+  interleave, butterfly exchange at distances 1 to 32, moves, splat, element
+  insert and VMVS to the result port (nvp_perm).
 - A Q31 FIR with 256 taps on 64-sample blocks across 64 channels, bit-exact
   to the reference model.
 
@@ -101,16 +104,14 @@ read_slang) are taken from the machine.
 Each line is a test that fails, a target that is missed, or a feature that is
 not built yet.
 
-- nvp_fma, nvp_cordic and nvp_perm are not built. Their instructions decode,
-  but dispatching one stops the unit.
+- nvp_fma and nvp_cordic are not built. Their instructions decode, but
+  dispatching one stops the unit.
 - Trap taking, resume, host interrupts (``irq_req_i`` is ignored), debug halt
   and ABORT are not built. A protection fault or watchpoint hit stops the unit
   at the faulting load or store instead of trapping.
 - The AXI4 slave is not built. Its ready and valid outputs are held low, and
   the testbench loads and reads the TCM through the RAM models.
 - The utilization counters are not built and read as 0.
-- VMVS takes a result slot that is never filled, because the permute unit is
-  not built.
 - The biquad kernel, the FFT and the mixed-format programs are not written,
   because their units are not built.
 - Mutant M05 (a loop bound in the scoreboard read one bit past the end of
