@@ -96,15 +96,19 @@ with s = 9 writes group 0 once group 2 is in.
 
 When nothing stalls, a group accepted in cycle t can be picked in cycle t+1 and
 asks for its write in cycle t+2. VMV, slides and VBFLY at VL 64 write one group
-per cycle once their inputs are in (VBFLY writes 16 groups from 8 inputs, so
-its input waits in nvp_vrf's collector). The unit testbench measures this.
+per cycle once their inputs are in. VBFLY writes 16 groups from 8 inputs, so
+the next instruction waits for it. The unit testbench measures this.
 
 The first group of the next instruction overwrites the buffer, so it is
 taken only when the current instruction has picked every output and, for a
 VMVS, sent its clears and its done. This is decided from registers only, so
-that ``opnd_ready_o`` does not depend on ``wr_gnt_i`` or the horizon. It costs
-one cycle at each instruction boundary: at VL 64 back-to-back VMVs write 8
-groups every 9 cycles.
+that ``opnd_ready_o`` does not depend on ``wr_gnt_i`` or the horizon. An
+instruction boundary therefore leaves at least one write cycle idle, and more
+when several outputs wait for the last input group. In the unit testbench,
+back-to-back VMV, slide and VBFLY instructions at VL 64 left one to three idle
+write cycles between the last write of one and the first write of the next
+(three after VSLUP by 9, which writes groups 0, 1 and 7 after its last input,
+and before a slide whose first output waits for a later input).
 
 Reductions
 ----------
@@ -243,7 +247,7 @@ Limitations
 -----------
 
 - A first group waits for the previous instruction to pick all its outputs,
-  which loses a cycle per instruction.
+  which loses one to three write cycles per instruction.
 - The crossbar is a 128-to-1 multiplexer per lane, about 32,000 two-input
   multiplexer cells, and the buffer is 4,096 flops. Neither has been through
   synthesis.

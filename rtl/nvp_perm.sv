@@ -83,6 +83,8 @@ module nvp_perm
   nvp_perm_e in_func;
   nvp_perm_ins_t in_ins;
   logic [NVP_VL_W-1:0] in_amount;
+  logic stale_now;
+  logic stale_record;
   logic in_stale;
   logic accept;
   logic keep;
@@ -197,11 +199,9 @@ module nvp_perm
   // A first group waits until the instruction before it has picked every
   // output, since it overwrites the buffer. Groups of a squashed instruction
   // are taken and dropped.
-  assign in_stale = (squash_i.valid && !nvp_older(
-      opnd_grp_i.tag, squash_i.tag
-  )) || (record_valid_q && !nvp_older(
-      opnd_grp_i.tag, record_tag_q
-  ));
+  assign stale_now = squash_i.valid && !nvp_older(opnd_grp_i.tag, squash_i.tag);
+  assign stale_record = record_valid_q && !nvp_older(opnd_grp_i.tag, record_tag_q);
+  assign in_stale = stale_now || stale_record;
   assign all_in = arrived_q == count_t'(ins_q.groups);
   assign ins_open = ins_active_q && !(all_in && pending_q == '0 && !vmvs_q);
   assign opnd_ready_o = !opnd_grp_i.first || !ins_open || in_stale;

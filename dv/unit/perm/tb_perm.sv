@@ -558,6 +558,8 @@ module tb_perm;
   int unsigned hit_sat;
   int unsigned hit_results;
   int unsigned hit_gap;
+  int          boundary_gap;
+  int          boundary_gap_max;
 
   function automatic instr_c find(nvp_tag_t tag);
     foreach (live[i]) begin
@@ -642,15 +644,22 @@ module tb_perm;
                                            wrreq.mask, mask));
     for (int lane = 0; lane < Lanes; lane++) begin
       if (mask[lane] && wr_data[lane] !== x.out[k][g*Lanes+lane]) begin
-        fail($sformatf("seq %0d func %0d vl %0d imm %0d: VD%s element %0d is %08h, expected %08h",
-                       x.seq, x.func, x.vl, x.disp.uop.imm, k ? "+1" : "", g * Lanes + lane,
+        fail($sformatf("seq %0d func %0d vl %0d imm %0d: %s element %0d is %08h, expected %08h",
+                       x.seq, x.func, x.vl, x.disp.uop.imm, k ? "VD+1" : "VD", g * Lanes + lane,
                        wr_data[lane], x.out[k][g*Lanes+lane]));
       end
     end
     if (g != x.delivered - 1) hit_out_of_order++;
     x.out_seen[k][g] = 1'b1;
     x.writes_left--;
-    if (x.first_write < 0) x.first_write = cycle;
+    if (x.first_write < 0) begin
+      x.first_write = cycle;
+      // idle write cycles between two rate instructions in a row
+      if (x.rate && by_seq.exists(x.seq - 1) && by_seq[x.seq-1].rate) begin
+        boundary_gap = int'(cycle) - by_seq[x.seq-1].last_write - 1;
+        if (boundary_gap > boundary_gap_max) boundary_gap_max = boundary_gap;
+      end
+    end
     x.last_write = cycle;
     x.write_count++;
     if (x.sat) begin
@@ -747,6 +756,8 @@ module tb_perm;
           !by_seq[horizon_seq].dead && by_seq[horizon_seq].clears != by_seq[horizon_seq].groups)) begin
       horizon_seq++;
     end
+    // nothing older holds the rate measurements back
+    if (cur != null && cur.rate) horizon_seq = cap;
     horizon = '0;
     horizon.valid = !(cur != null && cur.horizon_pct == 100 && cur.squash_group < 0 &&
                       horizon_seq == cap);
@@ -789,19 +800,22 @@ module tb_perm;
 
     // operands
     if (squash_at >= 0 && !squash_now) begin
-      // stale groups of the squashed instruction, as the collector would still hand them over
-      opnd_valid = 1'b0;
-      if (int'(cycle) - squash_at <= 2 && group_index < cur.groups && chance(70)) begin
-        offer_group(cur, group_index);
-        group_index++;
+      // Stale groups of the squashed instruction, as the collector would still
+      // hand them over, each held until it is taken
+      if (!offering) begin
+        opnd_valid = 1'b0;
+        if (int'(cycle) - squash_at <= 2 && group_index < cur.groups && chance(70)) begin
+          offer_group(cur, group_index);
+          offering = 1'b1;
+        end
       end
-      if (int'(cycle) - squash_at > int'(DrainCycles) + 1) begin
+      if (int'(cycle) - squash_at > int'(DrainCycles) + 1 && !offering) begin
         squash_at = -1;
         cur = null;
       end
     end else if (!offering && cur != null && group_index < cur.groups &&
                  (squash_now || group_index != cur.squash_group)) begin
-      if (squash_now || chance(cur.offer_pct)) begin
+      if (squash_now ? chance(50) : chance(cur.offer_pct)) begin
         offer_group(cur, group_index);
         offering = 1'b1;
       end else begin
@@ -864,6 +878,8 @@ module tb_perm;
     if (fire_opnd) begin
       if (squash_at >= 0 || squash_now) begin
         hit_stale++;
+        offering = 1'b0;
+        group_index++;
       end else begin
         cur.delivered++;
         cur.last_accept = int'(cycle);
@@ -873,7 +889,6 @@ module tb_perm;
         if (group_index == cur.groups && cur.squash_group < 0) cur = null;
       end
     end
-    if (squash_now) offering = 1'b0;
   endtask
 
   initial begin
@@ -891,6 +906,7 @@ module tb_perm;
     commit_seq = 0;
     horizon_seq = 0;
     squash_at = -1;
+    boundary_gap_max = 0;
     in_reset = 1'b0;
     after_reset = 1'b0;
     offering = 1'b0;
@@ -948,6 +964,7 @@ module tb_perm;
              cycle, hit_rate, hit_squash, hit_stale, hit_results);
     $display("grant waits %0d, horizon waits %0d, early writes %0d, saturated writes %0d",
              hit_gnt_wait, hit_horizon_wait, hit_out_of_order, hit_sat);
+    $display("at most %0d idle write cycles between two rate instructions", boundary_gap_max);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
