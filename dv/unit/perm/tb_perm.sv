@@ -119,6 +119,7 @@ module tb_perm;
 
   int unsigned cycle;
   int unsigned errors;
+  int unsigned wrapped;
 
   task automatic fail(string message);
     $display("ERROR cycle %0d: %s", cycle, message);
@@ -138,6 +139,7 @@ module tb_perm;
     longint low;
     high = (longint'(1) <<< (bits - 1)) - 1;
     low = -(longint'(1) <<< (bits - 1));
+    if (!sat && (value > high || value < low)) wrapped++;
     if (sat && value > high) begin
       flag = 1'b1;
       value = high;
@@ -913,6 +915,7 @@ module tb_perm;
     cur = null;
     void'($value$plusargs("seed=%h", rng_state));
     model_self_test();
+    wrapped = 0;
     build_schedule();
     foreach (schedule[i]) schedule[i].is_vmvs = schedule[i].func == NVP_PERM_VMVS;
 
@@ -957,6 +960,7 @@ module tb_perm;
     if (hit_horizon_wait < 100) fail("horizon never held a write");
     if (hit_out_of_order < 100) fail("too few writes ahead of later input groups");
     if (hit_sat < 50) fail("too few saturated writes");
+    if (wrapped < 20) fail("too few reductions that wrap");
     if (hit_results < 100) fail("too few VMVS results");
     if (hit_gap < 100) fail("too few input gaps");
 
@@ -964,7 +968,8 @@ module tb_perm;
              cycle, hit_rate, hit_squash, hit_stale, hit_results);
     $display("grant waits %0d, horizon waits %0d, early writes %0d, saturated writes %0d",
              hit_gnt_wait, hit_horizon_wait, hit_out_of_order, hit_sat);
-    $display("at most %0d idle write cycles between two rate instructions", boundary_gap_max);
+    $display("at most %0d idle write cycles between two rate instructions, %0d wrapped sums",
+             boundary_gap_max, wrapped);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
