@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/nvp_pkg.sv
 rtl/nvp_lsu_pkg.sv
+rtl/nvp_perm_pkg.sv
 rtl/nvp_reset_sync.sv
 rtl/nvp_ram_1p.sv
 rtl/nvp_ram_2p.sv
@@ -39,6 +40,8 @@ rtl/nvp_cordic_iter.sv
 rtl/nvp_cordic_post.sv
 rtl/nvp_cordic_rotator.sv
 rtl/nvp_cordic.sv
+rtl/nvp_perm_reduce.sv
+rtl/nvp_perm.sv
 rtl/nvp_lsu_agen.sv
 rtl/nvp_lsu_check.sv
 rtl/nvp_lsu_bankq.sv
