@@ -668,6 +668,8 @@ FUNC        Effect
 2 VREDSUM   Every element of VD is the sum of VS1's elements, exact and then
             saturated or wrapped to 32 bits (each half in Q15 format)
 3 VREDMAX   Every element of VD is the signed maximum of VS1's elements
+            (of each half separately in Q15 format, so the low half of the
+            result is the largest low half)
 4 VREDMIN   The signed minimum, likewise
 5 VZIP      Interleave: element i of the sequence VS1[0], VS2[0], VS1[1],
             VS2[1], ... goes to ``VD[i]`` for i below VL and to ``VD+1[i-VL]``
