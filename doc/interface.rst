@@ -155,7 +155,8 @@ TCM                         128 KiB, byte addressed, 32-bit words
 Reset values: VL 64, rounding half-even, saturation on, binary32 round to
 nearest even, flush-to-zero off, traps disabled, all address registers zero,
 no loop active (every LOOPn field 0), FILL 0, flags clear, protection
-regions and watchpoints disabled and zero. Vector registers, accumulators, the loop buffer and
+regions and watchpoints disabled and zero, neither trapped nor halted, and the
+trap record (TRAP_CAUSE, TRAP_POS, TRAP_SCALAR) 0. Vector registers, accumulators, the loop buffer and
 the TCM are not reset and hold unknown values until written.
 
 Instruction encoding
@@ -416,8 +417,11 @@ bound, and the fault detail names the first of these in that order. A broken
 circular bound fails every element of the group. Address arithmetic wraps at
 2^32 before the range check. The first failing element of the group is
 reported, and later groups of the same instruction are neither checked nor
-reported. Trap taking is not
-built in this release (see the README), so a failing check stops the unit.
+reported. The failing element is the trap point (cause 1, or 3 for a
+watchpoint), see "Traps". The lanes of the failing group below it still load
+or store, and the group's other lanes and every later group do not. A
+watchpoint that traps stops the access at the matching element, so that
+element is neither loaded nor stored until the resume.
 
 Post-modify with POSTMOD adds S1 to AR.ADDR (circular with CIRC).
 
@@ -567,64 +571,283 @@ set. A host that stops reading results never blocks commit.
 Traps
 -----
 
-Trap taking, resume, host interrupts and the debug halt are specified here but
-not built in this release (see the README). Four events stop the unit, each at
-one instruction and one element.
+Six events stop the unit at one instruction and one element, the trap point.
+The instruction at the trap point is the trapping instruction, T, and the
+element is e.
 
 ================================ ===============================================
 Cause (TRAP_CAUSE)               Trap point
 ================================ ===============================================
 1 protection fault               The first failing element of the load or
-                                 store
+                                 store (see "Load and store instructions")
 2 binary32 overflow or invalid   The first excepting element, when enabled in
-                                 the instruction's mode
-3 watchpoint                     The first matching element
-4 host interrupt, 5 debug halt   See below
+                                 the instruction's mode (MODE.TRAP_OVF,
+                                 MODE.TRAP_INV as fetched with it)
+3 watchpoint                     The first element whose address matches an
+                                 enabled watchpoint
+4 host interrupt (``irq_req_i``) The interrupt rule below
+5 debug halt (CTRL.HALT)         The interrupt rule below
+6 abort (CTRL.ABORT)             The interrupt rule below (see "Abort")
 ================================ ===============================================
 
 When causes meet, the lowest element wins, then protection, binary32,
-watchpoint and interrupt in that order.
+watchpoint, interrupt and halt in that order. Within one group of a load or
+store, the lowest failing lane is reported and protection wins over a
+watchpoint in that lane.
 
-Detection is the cycle in which a cause reaches the horizon, the oldest
-instruction that can still trap. For a host interrupt (``irq_req_i`` high) or
-a halt (CTRL.HALT) it is the cycle the request is sampled. From that cycle
-dispatch stops and no new group of an uncleared instruction issues. The trap
-point is then the horizon instruction at its first group not yet issued, once
-its issued groups have cleared. A fault among those groups wins instead, and
-the point is never below the instruction's resume element. When the horizon
-instruction has issued every group, it is allowed to clear and the rule
-applies to the next uncleared instruction. With no uncleared instruction in
-the window, the trap point is the next instruction to dispatch, at element 0.
-Trap entry takes at most 32 cycles from detection.
+Uncleared instructions and the horizon
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Taking a trap squashes every instruction younger than the trapping one and
-the groups of the trapping instruction from the trap element on. Lanes below
-the trap element in its group complete. The trap record holds the cause, the
-element, the fault detail, the trapping instruction's loop buffer position and
-command FIFO slot, and the committed loop, address and mode state (LOOPn, FILL,
-An, MODE). If the trapping instruction had already read its element operand,
-that value is saved in TRAP_SCALAR and is used again on resume, so that an
-instruction whose destination overlaps the operand's register sees the value
-of the uninterrupted run. STATUS.TRAPPED (or HALTED) is set and IRQ_STATUS.TRAP
-(or HALT) raises ``irq_o`` if enabled. Committed work may still be landing
-after entry. STATUS.QUIESCENT shows when all of it has landed and the store
-buffer is empty, and the host must wait for it before it reads the TCM over
-AXI.
+Only loads, stores and binary32 instructions whose mode enables a trap can
+trap by themselves. Such an instruction is uncleared until every one of its
+groups has passed its checks. Every other instruction is cleared when it is
+dispatched. The horizon is the oldest uncleared instruction. A protection,
+binary32 or watchpoint cause is detected in the cycle in which it is the first
+fault of the horizon instruction and every lower group of that instruction has
+passed its checks. A fault of a younger instruction waits until that
+instruction becomes the horizon, and it is lost if an older trap point squashes
+it.
 
-Resume (CTRL.RESUME) waits for QUIESCENT, restarts fetch at the trapping
-instruction and runs it from the saved element, with the lanes below it masked.
-A protection fault is checked again, so the handler must fix the protection
-before it resumes. A watchpoint or binary32 cause is suppressed at the resumed
-element only if that cause has already trapped there. The trap record keeps a
-taken flag for watchpoint and one for binary32 with the saved element. A flag
-is set when its cause traps, is kept through later traps at the same element
-(an interrupt arriving before the element completes), and is cleared when the
-element completes. A suppressed binary32 element writes its IEEE default
-result and sets its sticky flag. Every event therefore traps exactly once.
+Requests
+~~~~~~~~
 
-ABORT discards every queued command, every instruction in flight and every
-queued result and leaves the unit idle. Stores that have drained to the TCM
-stay.
+The unit samples ``irq_req_i`` at every rising clock edge. A sample of 1 is a
+host interrupt request when, in the cycle after that edge, the unit is running
+or idle: neither trapped nor halted, with no entry and no abort in progress.
+Other samples are ignored, so ``irq_req_i`` acts as a level: a request that is
+still high when the unit runs again is taken then. An APB write with
+CTRL.HALT set is a halt request when the same holds in the cycle after its
+access phase, and is lost otherwise. Detection of an interrupt or a halt is
+that cycle after the edge or after the access phase. An interrupt and a halt
+detected in the same cycle trap with cause 4, and the halt is lost.
+
+Interrupt rule
+~~~~~~~~~~~~~~
+
+From the detection cycle no instruction is dispatched and no further group of
+an uncleared instruction is issued. Cleared instructions in the window go on
+issuing. The trap point is then found as follows, starting with H, the horizon
+instruction:
+
+1. Wait until every group of H that has issued has passed its checks.
+2. If one of them faulted, the trap point is that fault, with its own cause
+   (the interrupt or halt is not taken).
+3. Otherwise, if H has groups that have not issued, the trap point is H at the
+   first element of its first unissued group. If H is the resumed instruction
+   (see Resume), the element is never below the resume element.
+4. Otherwise H clears, and the rule applies again to the next uncleared
+   instruction.
+5. With no uncleared instruction left in the window, the trap point is the
+   next instruction to dispatch, at element 0, or at the resume element if it
+   is the resumed instruction.
+
+So an interrupt, halt or abort point has e a multiple of 8 or equal to the
+resume element, and an e above 0 only on a load, a store or a binary32
+instruction with a trap enabled. The next instruction to dispatch may be any
+instruction, a NOP of a skipped body or a command that has not arrived yet.
+
+Entry
+~~~~~
+
+Entry runs from detection until STATUS.TRAPPED or STATUS.HALTED rises, which
+is at most 32 cycles after detection. During entry STATUS shows BUSY 1, IDLE 0,
+TRAPPED 0 and HALTED 0. The unit counts as running, so writes to MODE, FLAGS,
+PROTn and WATCHn are refused, the command port goes on accepting commands, and
+instructions older than T go on committing and returning their results. When
+entry ends:
+
+- Every instruction older than T has committed: its results are on the result
+  port or in the result FIFO, and LOOPn, FILL, An and MODE hold the state
+  after it, which is the state before T.
+- Of T, the elements below e take effect: the groups below e's group and, in
+  e's group, the lanes below e. They count as cleared, so their register
+  writes and stores are allowed.
+- Every element of T from e on and every younger instruction is squashed. It
+  has no effect at all: no register, accumulator or TCM write, no result, no
+  sticky flag, no change of LOOPn, FILL, An or MODE. T's own post-modify,
+  SETVL, SETMODE and loop effects are not applied either; T applies them when
+  it runs again. The result slots that T and younger instructions had taken
+  are freed. Their commands stay in the command FIFO (or loop buffer) to be
+  fetched again.
+- The trap record (TRAP_CAUSE, TRAP_POS, TRAP_SCALAR) describes the trap
+  point, and STATUS.TRAPPED (causes 1 to 4) or STATUS.HALTED (cause 5) rises.
+  IRQ_STATUS.TRAP (or HALT) is set in the same cycle and raises ``irq_o`` if
+  enabled.
+
+Work allowed before the squash may still be landing after entry: stores of
+older instructions and of T's kept lanes in the store buffer and bank queues,
+register file writes and accumulator updates. STATUS.QUIESCENT rises once all
+of it has landed. It stays high until the unit resumes or is aborted. The host
+must wait for QUIESCENT before it reads the TCM over AXI or relies on the
+register contents.
+
+Trap record
+~~~~~~~~~~~
+
+The record is written at the end of every entry, aborts included, and keeps
+its value until the next entry or reset. Reset clears it to 0.
+
+===================== ==========================================================
+Field                 Contents
+===================== ==========================================================
+TRAP_CAUSE[2:0]       Cause, 1 to 6 as above (0 after reset)
+TRAP_CAUSE[6:4]       Protection fault detail: 1 alignment, 2 range, 3 region,
+                      4 circular bound. 0 for every other cause
+TRAP_CAUSE[13:8]      e, the trap element
+TRAP_CAUSE[16]        WATCH_TAKEN, the watchpoint taken flag
+TRAP_CAUSE[17]        FP_TAKEN, the binary32 taken flag
+TRAP_CAUSE[20]        SCALAR_VALID: TRAP_SCALAR holds T's element operand
+TRAP_POS[5:0]         T's loop buffer position: positions count from 0 at the
+                      first entry of the outermost body, and the field is 0
+                      when LOOP0 is not active
+TRAP_POS[11:8]        Command FIFO slot of the oldest command that has not
+                      committed. Commands take slots in arrival order, slot =
+                      number of commands accepted since reset, modulo 16
+                      (rejected commands count, an abort does not restart the
+                      count). This is T's own slot when TRAP_POS[16] is 0
+TRAP_POS[16]          FROM_BUFFER: T is fetched from the loop buffer (a later
+                      pass of a loop body), not from the command FIFO
+TRAP_SCALAR           T's element operand when SCALAR_VALID, else 0
+===================== ==========================================================
+
+The other bits read 0. The record, LOOPn, FILL, An and MODE together identify
+T and its loop iteration. The committed state registers are read live, so
+while trapped or halted they show the state before T.
+
+Element operand. An instruction with SRC 2 reads its element operand with the
+first group it issues. If T had issued a group before the trap, SCALAR_VALID
+is 1 and TRAP_SCALAR holds the value it read. When T is the resumed
+instruction and was resumed with a saved operand, the record keeps that
+operand (SCALAR_VALID 1) whatever T did since.
+
+Taken flags. WATCH_TAKEN and FP_TAKEN belong to the element e of the record.
+At the end of an entry they are set as follows. If T is the resumed
+instruction and e equals the resume element, each flag keeps its value from
+the previous record, and the flag of this entry's cause (3 or 2) is set as
+well. Otherwise both flags are cleared and only the flag of this entry's
+cause, if any, is set. A flag therefore stays set through later traps at the
+same element, such as an interrupt or a protection fault that arrives before
+the element completes, and is gone once the instruction has moved past the
+element.
+
+Resume
+~~~~~~
+
+A write of CTRL.RESUME while the unit is trapped or halted requests a resume.
+The request waits for STATUS.QUIESCENT. The resume takes effect in the first
+cycle in which the request is pending and QUIESCENT is high, and from the next
+cycle STATUS.TRAPPED and HALTED read 0. The resume:
+
+- sets every register ready bit and empties the dispatch window;
+- restores the run-ahead loop, address and mode state from the committed
+  copies (LOOPn, FILL, An, MODE, including APB writes made while stopped);
+- restarts fetch at T, from the FIFO slot or the loop buffer position of the
+  record;
+- runs T from e: T's groups below e's group do not run, and in e's group the
+  lanes below e are masked. T's other effects (post-modify, results, loop
+  effects) happen as in an uninterrupted run. If SCALAR_VALID is set, T uses
+  TRAP_SCALAR as its element operand instead of reading the register again;
+- checks T's protection again at every element, e included;
+- suppresses a watchpoint at e if WATCH_TAKEN is set, and a binary32 overflow
+  or invalid at e if FP_TAKEN is set. A suppressed watchpoint lets the access
+  go ahead. A suppressed binary32 element writes its IEEE default result and
+  sets its sticky flag. Suppression applies to element e of T only.
+
+T is "the resumed instruction" from the resume until it commits or the unit
+traps at a younger instruction. Every event therefore traps exactly once,
+however often interrupts arrive in between. With MODE.VL changed while stopped,
+T runs elements e to VL-1 of the new VL, and none if e is at or above it.
+
+A resume does not mask interrupts. If ``irq_req_i`` is still high it is
+sampled at the first edge after the resume takes effect, and the unit traps
+again with cause 4, usually at T and e before anything of T has run, with the
+taken flags and the saved operand kept. The handler must remove the request
+before it resumes.
+
+CTRL.RESUME while the unit is running, idle, in an entry or in an abort has no
+effect. A second RESUME while one is pending has no further effect.
+
+Abort
+~~~~~
+
+An ABORT write discards every queued command, every instruction in flight that
+has not committed and every queued result, and leaves the unit idle. Work
+older than the abort point and stores that have reached the TCM stay. The
+abort is detected in the cycle after the access phase of the write, in any
+state.
+
+- While running or idle (no entry in progress), ABORT is an entry with cause 6
+  and the interrupt rule. At its end the record is written as for any entry,
+  but STATUS.TRAPPED and HALTED stay 0 and no IRQ_STATUS bit is set. Then the
+  command FIFO is emptied, every result not yet taken by the host is dropped
+  (``res_valid_o`` falls), and the loop state is cleared: LOOPn and FILL read
+  0. An and MODE keep their committed values. The taken flags and the saved
+  operand are forgotten: the next trap starts a new record.
+- During an entry, the entry finishes at its own trap point, then ends as an
+  abort: the record is written with cause 6, detail 0 and the flags computed
+  as for cause 6, TRAPPED and HALTED stay 0 and no IRQ_STATUS bit is set.
+- While trapped or halted, with or without a pending resume, the abort takes
+  effect in the cycle after the write: the FIFO, the results and the loop state
+  are discarded as above, a pending resume is cancelled, STATUS.TRAPPED and
+  HALTED fall, and the record keeps its value. Older work still landing goes
+  on landing.
+- During an abort, a second ABORT has no further effect.
+
+``cmd_ready_o`` is low from the cycle after the ABORT write until the abort is
+complete. Commands accepted up to and including the cycle of the write are
+discarded. The abort is complete when ``cmd_ready_o`` is high again, at most
+34 cycles after the write; STATUS.IDLE then rises once QUIESCENT is high, and
+sets IRQ_STATUS.IDLE. ERROR, FLAGS, IRQ_EN and IRQ_STATUS are not changed by
+the abort itself.
+
+CTRL writes with several bits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A CTRL write with ABORT set acts as an ABORT alone. Otherwise HALT and RESUME
+each act by their own rule, judged in the same cycle: running, HALT starts a
+halt and RESUME has no effect; trapped or halted, RESUME requests a resume and
+HALT has no effect.
+
+Cases
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - HALT while trapped or halted
+     - No effect
+   * - HALT during an entry or an abort
+     - No effect, the halt is lost
+   * - Interrupt while trapped, halted, in an entry or in an abort
+     - Not sampled. Taken after the resume if ``irq_req_i`` is still high
+   * - Interrupt and halt detected in the same cycle
+     - Cause 4, the halt is lost
+   * - A fault among the issued groups during an interrupt, halt or abort entry
+     - The fault wins: the unit traps with the fault's cause. The halt is lost,
+       an interrupt level is sampled again after the resume, an abort still
+       ends the entry as an abort
+   * - Protection, binary32 or watchpoint cause while halted
+     - Cannot arise: nothing issues while halted
+   * - ABORT in any state
+     - See "Abort"
+   * - RESUME while not trapped or halted
+     - No effect
+   * - ``irq_req_i`` still high at resume
+     - Traps again with cause 4 (see "Resume")
+   * - MODE, FLAGS, PROTn or WATCHn written while trapped or halted
+     - Accepted. MODE applies to T and every younger instruction. PROTn and
+       WATCHn apply to every check after the resume, T's included. Work older
+       than T was checked before the trap and is not checked again
+   * - The same registers written during an entry or an abort
+     - Refused with PSLVERR, since the unit is running
+   * - Commands sent while trapped or halted
+     - Accepted into the FIFO behind the kept ones
+   * - Reset during an entry, a pending resume or an abort
+     - Reset wins: all control state and the record return to their reset
+       values, and the first APB access after reset is served normally
 
 AXI4 slave
 ----------
@@ -646,7 +869,7 @@ Register map
 All registers are 32 bits wide at word-aligned offsets. A read of an offset not
 listed returns 0. A write to a read-only or unlisted offset has no effect and
 returns no error. "Running" means that the unit is neither idle, halted nor
-trapped. Writes to MODE, FLAGS, the protection regions and the watchpoints are
+trapped; a trap entry and an abort count as running. Writes to MODE, FLAGS, the protection regions and the watchpoints are
 refused with PSLVERR while the unit is running, and then have no effect.
 
 ============ ============== ==== ===============================================
@@ -654,7 +877,7 @@ Offset       Name           Acc  Contents
 ============ ============== ==== ===============================================
 0x000        ID             RO   [31:16] 0x4E56, [15:12] version 1, [7:0] SLOTS
 0x004        CTRL           WO   [0] HALT, [1] RESUME, [2] ABORT: write 1 to
-                                 request
+                                 request (see "Traps"). Reads 0
 0x008        STATUS         RO   [0] BUSY, [1] IDLE, [2] TRAPPED, [3] HALTED,
                                  [4] QUIESCENT, [5] RESULT_WAIT
 0x00C        ERROR          W1C  [0] UNDEFINED, [1] NESTING, [2] BODY,
@@ -662,17 +885,20 @@ Offset       Name           Acc  Contents
 0x010        FLAGS          W1C  [0] invalid, [1] overflow, [2] underflow,
                                  [3] inexact, [4] saturation
 0x014        IRQ_EN         RW   [0] TRAP, [1] HALT, [2] IDLE, [3] ERROR
-0x018        IRQ_STATUS     W1C  Same bits as IRQ_EN
+0x018        IRQ_STATUS     W1C  Same bits as IRQ_EN. TRAP is set when
+                                 STATUS.TRAPPED rises, HALT when
+                                 STATUS.HALTED rises
 0x020        MODE           RW   [6:0] VL, [8:7] RND, [9] SAT, [11:10] FRM,
                                  [12] FTZ, [13] TRAP_OVF, [14] TRAP_INV. A
                                  write with VL outside 1 to 64 is refused
                                  with PSLVERR
 0x030        TRAP_CAUSE     RO   [2:0] cause, [6:4] fault detail, [13:8]
-                                 element
-0x034        TRAP_POS       RO   [5:0] loop buffer position, [12:8] command
-                                 FIFO slot, [16] from buffer
+                                 element, [16] WATCH_TAKEN, [17] FP_TAKEN,
+                                 [20] SCALAR_VALID (see "Trap record")
+0x034        TRAP_POS       RO   [5:0] loop buffer position, [11:8] command
+                                 FIFO slot, [16] FROM_BUFFER
 0x038        TRAP_SCALAR    RO   Saved element operand of the trapping
-                                 instruction
+                                 instruction, 0 unless SCALAR_VALID
 0x040+12n    LOOPn          RO   Committed loop level n (0 outermost): +0
                                  [15:0] remaining, [16] active; +4 [5:0] start;
                                  +8 [5:0] last entry
@@ -692,14 +918,23 @@ STATUS bits
 ============= ==================================================================
 Bit           Set when
 ============= ==================================================================
-BUSY          A command is queued or any instruction is in flight
+BUSY          A command is in the command FIFO (commands kept for resume
+              included), a loop is active in the run-ahead state, an entry or
+              an abort is in progress, or a dispatched instruction or older
+              work is still in flight. While trapped or halted BUSY is high
+              until QUIESCENT rises, and after that while a command is kept or
+              LOOP0 is active
 IDLE          Not BUSY, and not halted or trapped
-TRAPPED       A trap was taken and not yet resumed (not built)
-HALTED        A debug halt was taken and not yet resumed (not built)
+TRAPPED       A trap with cause 1 to 4 was taken and the unit has not resumed
+              or been aborted. Low during entry
+HALTED        A halt was taken and the unit has not resumed or been aborted.
+              Low during entry
 QUIESCENT     No dispatched instruction is still in flight and the store
               buffer is empty. While the unit runs, the command FIFO must be
               empty too. Halted or trapped, the commands kept for resume do
-              not count
+              not count: QUIESCENT rises once everything allowed before the
+              squash has landed (see "Entry") and stays high until resume or
+              abort
 RESULT_WAIT   Dispatch waits for a result slot
 ============= ==================================================================
 
