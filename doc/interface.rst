@@ -734,9 +734,10 @@ Resume
 ~~~~~~
 
 A write of CTRL.RESUME while the unit is trapped or halted requests a resume.
-The request waits for STATUS.QUIESCENT. The resume takes effect in the first
-cycle in which the request is pending and QUIESCENT is high, and from the next
-cycle STATUS.TRAPPED and HALTED read 0. The resume:
+The request is pending from the second cycle after the access phase and waits
+for STATUS.QUIESCENT. The resume takes effect in the first cycle in which the
+request is pending and QUIESCENT is high, and from the next cycle
+STATUS.TRAPPED and HALTED read 0. The resume:
 
 - sets every register ready bit and empties the dispatch window;
 - restores the run-ahead loop, address and mode state from the committed
@@ -786,11 +787,11 @@ state.
 - During an entry, the entry finishes at its own trap point, then ends as an
   abort: the record is written with cause 6, detail 0 and the flags computed
   as for cause 6, TRAPPED and HALTED stay 0 and no IRQ_STATUS bit is set.
-- While trapped or halted, with or without a pending resume, the abort takes
-  effect in the cycle after the write: the FIFO, the results and the loop state
-  are discarded as above, a pending resume is cancelled, STATUS.TRAPPED and
-  HALTED fall, and the record keeps its value. Older work still landing goes
-  on landing.
+- While trapped or halted, with or without a pending resume, STATUS.TRAPPED
+  and HALTED read 0 from the second cycle after the access phase, and at the
+  end of that cycle the FIFO, the results and the loop state are discarded as
+  above. A pending resume is cancelled and the record keeps its value. Older
+  work still landing goes on landing.
 - During an abort, a second ABORT has no further effect.
 
 ``cmd_ready_o`` is low from the cycle after the ABORT write until the abort is
