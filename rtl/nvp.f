@@ -35,5 +35,6 @@ rtl/nvp_lsu_store_done.sv
 rtl/nvp_lsu.sv
 rtl/nvp_tcm.sv
 rtl/nvp_trap_commit.sv
+rtl/nvp_trap_ctrl.sv
 rtl/nvp_trap.sv
 rtl/nvp_top.sv

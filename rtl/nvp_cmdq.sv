@@ -46,6 +46,9 @@ module nvp_cmdq
     input  logic                      fetch_ready_i,
     input  logic                      release_i,
     input  logic                      squash_i,
+    input  logic                      abort_i,
+    input  logic                      cmd_hold_i,
+    output logic     [NVP_CMDQ_W-1:0] commit_slot_o,
 
     // result slots
     output logic        result_slot_free_o,
@@ -94,8 +97,8 @@ module nvp_cmdq
   // The port readies follow the internal reset directly, so the first
   // transfer can happen in the first cycle after release. Inside, every flop
   // is held in reset anyway, so the accept needs no reset term.
-  assign cmd_ready_o = rst_ni && !queue_full;
-  assign cmd_accept  = cmd_valid_i && !queue_full;
+  assign cmd_ready_o = rst_ni && !queue_full && !cmd_hold_i;
+  assign cmd_accept  = cmd_valid_i && !queue_full && !cmd_hold_i;
   assign error_set   = cmd_accept ? decode_error : '0;
 
   nvp_cmdq_decode u_decode (
@@ -121,7 +124,9 @@ module nvp_cmdq
       .fetch_slot_o (fetch_slot_o),
       .fetch_ready_i(fetch_ready_i),
       .release_i    (release_i),
-      .squash_i     (squash_i)
+      .squash_i     (squash_i),
+      .abort_i      (abort_i),
+      .commit_slot_o(commit_slot_o)
   );
 
   // Scalar results
@@ -133,6 +138,7 @@ module nvp_cmdq
       .push_i     (result_push_i),
       .push_data_i(result_data_i),
       .squash_i   (squash_i),
+      .abort_i    (abort_i),
       .res_valid_o(res_valid_o),
       .res_ready_i(res_ready_i),
       .res_data_o (res_data_o)

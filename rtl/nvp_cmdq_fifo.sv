@@ -28,7 +28,9 @@ module nvp_cmdq_fifo
     output logic     [PtrW-1:0] fetch_slot_o,
     input  logic                fetch_ready_i,
     input  logic                release_i,
-    input  logic                squash_i
+    input  logic                squash_i,
+    input  logic                abort_i,
+    output logic     [PtrW-1:0] commit_slot_o
 );
 
   nvp_uop_t [Depth-1:0] entry_q;
@@ -53,11 +55,12 @@ module nvp_cmdq_fifo
 
   // A release in the squash cycle belongs to a command that has committed, so
   // the fetch pointer goes back to the commit pointer after that release.
-  assign commit_d = commit_q + (PtrW + 1)'(release_i);
+  assign commit_d = abort_i ? tail_q : commit_q + (PtrW + 1)'(release_i);
+  assign commit_slot_o = commit_q[PtrW-1:0];
 
   always_comb begin
     fetch_d = fetch_q;
-    if (squash_i) begin
+    if (squash_i || abort_i) begin
       fetch_d = commit_d;
     end else if (fetch_fire) begin
       fetch_d = fetch_q + 1'b1;
@@ -90,6 +93,7 @@ module nvp_cmdq_fifo
 
   `NVP_ASSERT(FifoNoOverflow, !(push_i && full_o))
   `NVP_ASSERT(FifoReleaseFetched, !release_i || fetched != '0)
+  `NVP_ASSERT(FifoNoPushOnAbort, !(abort_i && push_i))
   `NVP_ASSERT(FifoFetchInRange, fetched <= used)
   `NVP_ASSERT(FifoUsedInRange, used <= (PtrW + 1)'(Depth))
   `NVP_ASSERT(FifoFetchHeld, fetch_stalled |=> fetch_valid_o && $stable(fetch_uop_o))

@@ -23,6 +23,7 @@ module nvp_cmdq_result
     input  logic        push_i,
     input  logic [31:0] push_data_i,
     input  logic        squash_i,
+    input  logic        abort_i,
 
     output logic        res_valid_o,
     input  logic        res_ready_i,
@@ -54,13 +55,17 @@ module nvp_cmdq_result
       push_q  <= '0;
       read_q  <= '0;
     end else begin
-      if (squash_i) begin
+      if (squash_i || abort_i) begin
         alloc_q <= push_d;
       end else if (alloc_i) begin
         alloc_q <= alloc_q + 1'b1;
       end
       push_q <= push_d;
-      if (pop) read_q <= read_q + 1'b1;
+      if (abort_i) begin
+        read_q <= push_d;
+      end else if (pop) begin
+        read_q <= read_q + 1'b1;
+      end
     end
   end
 
@@ -77,7 +82,8 @@ module nvp_cmdq_result
   `NVP_ASSERT(ResultNoOverflow, !(alloc_i && !squash_i && !slot_free_o))
   `NVP_ASSERT(ResultPushAllocated, !push_i || pending != '0)
   `NVP_ASSERT(ResultHeldInRange, held <= (PtrW + 1)'(Slots) && pending <= held)
-  `NVP_ASSERT(ResultHeld, res_valid_o && !res_ready_i |=> res_valid_o && $stable(res_data_o))
+  `NVP_ASSERT(ResultHeld, res_valid_o && !res_ready_i && !abort_i |=> res_valid_o && $stable
+                          (res_data_o))
   `NVP_ASSERT_KNOWN(ResultValidKnown, res_valid_o)
   `NVP_ASSERT_KNOWN(ResultDataKnown, res_valid_o ? res_data_o : '0)
   `NVP_ASSERT_KNOWN(ResultControlKnown, {alloc_i, push_i, res_ready_i})

@@ -27,11 +27,21 @@ module nvp_issue
     input  nvp_wrdone_t [NVP_BANKS-1:0] wrdone_i,
 
     // completion
-    input  nvp_done_t   [NVP_DPORTS-1:0] done_i,
-    input  nvp_commit_t                  commit_i,
-    input  logic                         lsu_quiet_i,
-    input  logic                         squash_i,
-    output logic                         busy_o
+    input nvp_done_t   [NVP_DPORTS-1:0] done_i,
+    input nvp_commit_t                  commit_i,
+    input logic                         lsu_quiet_i,
+
+    // traps
+    input  logic                                        freeze_i,
+    input  logic                                        hold_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The window is cut at the trapping instruction, its groups are the units' business
+    input  nvp_squash_t                                 squash_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                        resume_i,
+    input  logic        [   NVP_FUS-1:0]                rd_started_i,
+    output logic        [NVP_WINDOW-1:0][NVP_GROUP_W:0] next_o,
+    output logic                                        busy_o
 );
 
   localparam int unsigned Slots = NVP_WINDOW;
@@ -68,6 +78,10 @@ module nvp_issue
   logic [Slots-1:0] done_d;
   logic [Slots-1:0] elem_en_q;
   logic [Slots-1:0] elem_en_d;
+  logic [Slots-1:0] may_trap_q;
+  logic [Slots-1:0] may_trap_d;
+  logic [Slots-1:0][LaneW-1:0] start_lane_q;
+  logic [Slots-1:0][LaneW-1:0] start_lane_d;
   group_t [Slots-1:0] elem_group_q;
   group_t [Slots-1:0] elem_group_d;
 
@@ -88,6 +102,8 @@ module nvp_issue
   logic [2:0] disp_port;
   logic disp_may_trap;
   logic [NVP_ELEM_W-1:0] disp_elem;
+  count_t disp_start;
+  logic disp_work;
 
   // Issue per unit
   slot_t [NVP_FUS-1:0] issue_slot;
@@ -121,13 +137,18 @@ module nvp_issue
   assign disp_slot = tail_q[SlotW-1:0];
   assign disp_sync = disp_i.uop.unit == NVP_UNIT_CTRL && disp_i.uop.func == NVP_CTRL_SYNC &&
                      !disp_i.uop.rejected;
-  assign disp_ready_o = !squash_i && occupancy != (SlotW + 1)'(Slots) &&
+  assign disp_ready_o = !squash_i.valid && !resume_i && !freeze_i &&
+                        occupancy != (SlotW + 1)'(Slots) &&
                         (!disp_sync || (occupancy == '0 && lsu_quiet_i));
   assign disp_fire = disp_valid_i && disp_ready_o;
   assign disp_may_trap = disp_i.uop.unit == NVP_UNIT_LSU ||
                          (disp_i.uop.unit == NVP_UNIT_FMA &&
                           (disp_i.mode.trap_ovf || disp_i.mode.trap_inv));
   assign disp_elem = disp_i.addr[NVP_ELEM_W-1:0];
+
+  // A resumed instruction starts at the group of its resume element
+  assign disp_start = disp_i.resume.resumed ? count_t'(disp_i.resume.elem[NVP_ELEM_W-1:LaneW]) : '0;
+  assign disp_work = disp_i.groups > disp_start;
 
   always_comb begin
     disp_has_unit = disp_i.groups != '0;
@@ -159,7 +180,7 @@ module nvp_issue
       .clear_reg_i  (clear_reg),
       .clear_group_i(clear_group),
       .wrdone_i     (wrdone_i),
-      .set_all_i    (squash_i),
+      .set_all_i    (resume_i),
       .ready_o      (ready)
   );
 
@@ -178,6 +199,8 @@ module nvp_issue
     reg_t dest0;
     reg_t dest1;
     logic blocked;
+    logic stopped;
+    logic dead;
     logic sources_ready;
     logic dests_ready;
     nvp_rdreq_t request;
@@ -187,10 +210,10 @@ module nvp_issue
     ) u_queue (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .flush_i(squash_i),
-        .push_i (disp_fire && disp_has_unit && disp_port == 3'(f)),
+        .flush_i(resume_i),
+        .push_i (disp_fire && disp_has_unit && disp_work && disp_port == 3'(f)),
         .slot_i (disp_slot),
-        .pop_i  (rd_issued_i[f] && issue_last[f]),
+        .pop_i  ((rd_issued_i[f] && issue_last[f]) || dead),
         .valid_o(queue_valid),
         .slot_o (slot)
     );
@@ -209,6 +232,14 @@ module nvp_issue
     assign dest0 = entry.uop.vd[RegW-1:0];
     assign dest1 = dest0 + 1'b1;
 
+    // Squashed entries wait at the end of the unit's queue and leave unissued
+    assign dead = queue_valid && !live[slot];
+
+    // A trap entry stops new requests, but one that already holds some of its
+    // grants must finish, because the collector has opened an entry for it.
+    assign stopped = squash_i.valid || dead ||
+        (((freeze_i && may_trap_q[slot]) || hold_i) && !rd_started_i[f]);
+
     // Rule 1 per group index, rules 2 and 3 through the ready bits
     assign blocked = |(older & pending[group]) || (elem_read && |(older & pending[elem_group]));
     assign sources_ready = (!entry.uop.rd_vs1 || ready[entry.uop.vs1[RegW-1:0]][group]) &&
@@ -220,12 +251,15 @@ module nvp_issue
 
     always_comb begin
       request = '0;
-      request.valid = queue_valid && !blocked && sources_ready && dests_ready;
+      request.valid = queue_valid && !stopped && !blocked && sources_ready && dests_ready;
       request.grp.tag = head_q + nvp_tag_t'(slot_age);
       request.grp.group = NVP_GROUP_W'(group);
       request.grp.first = first;
       request.grp.last = next_q[slot] + 1'b1 == groups_q[slot];
       request.grp.mask = request.grp.last ? entry.last_mask : '1;
+      if (first) begin
+        request.grp.mask &= {Lanes{1'b1}} << start_lane_q[slot];
+      end
       request.grp.disp = entry;
       request.src_en = {entry.uop.rd_vs3, entry.uop.rd_vs2, entry.uop.rd_vs1};
       request.src_reg[0] = entry.uop.vs1;
@@ -258,6 +292,8 @@ module nvp_issue
     done_d = done_q;
     elem_en_d = elem_en_q;
     elem_group_d = elem_group_q;
+    may_trap_d = may_trap_q;
+    start_lane_d = start_lane_q;
 
     for (int f = 0; f < NVP_FUS; f++) begin
       if (rd_issued_i[f]) begin
@@ -274,9 +310,11 @@ module nvp_issue
 
     if (disp_fire) begin
       groups_d[disp_slot] = disp_i.groups;
-      next_d[disp_slot] = '0;
+      next_d[disp_slot] = disp_start;
       started_d[disp_slot] = 1'b0;
-      done_d[disp_slot] = disp_i.groups == '0;
+      done_d[disp_slot] = !disp_work;
+      may_trap_d[disp_slot] = disp_may_trap;
+      start_lane_d[disp_slot] = disp_i.resume.resumed ? disp_i.resume.elem[LaneW-1:0] : '0;
       elem_en_d[disp_slot] = disp_i.uop.rd_elem;
       elem_group_d[disp_slot] = group_t'(disp_elem >> LaneW);
     end
@@ -298,18 +336,24 @@ module nvp_issue
     end
   end
 
-  // Squash empties the window. Every write has landed by then, so all ready
-  // bits are set again with it.
+  // A squash cuts the window back to the trapping instruction, and older
+  // entries leave as usual. Resume empties the window once every write has
+  // landed, so all ready bits are set again with it.
   always_comb begin
     head_d   = head_q + nvp_tag_t'(free_count);
     commit_d = commit_q + nvp_tag_t'(commit_i.valid);
     tail_d   = tail_q + nvp_tag_t'(disp_fire);
-    if (squash_i) begin
+    if (squash_i.valid) begin
+      tail_d = squash_i.tag;
+    end
+    if (resume_i) begin
       head_d   = tail_q;
       commit_d = tail_q;
       tail_d   = tail_q;
     end
   end
+
+  assign next_o = next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -322,6 +366,8 @@ module nvp_issue
       done_q <= '0;
       elem_en_q <= '0;
       elem_group_q <= '0;
+      may_trap_q <= '0;
+      start_lane_q <= '0;
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
@@ -332,6 +378,8 @@ module nvp_issue
       done_q <= done_d;
       elem_en_q <= elem_en_d;
       elem_group_q <= elem_group_d;
+      may_trap_q <= may_trap_d;
+      start_lane_q <= start_lane_d;
     end
   end
 
@@ -356,10 +404,13 @@ module nvp_issue
   for (genvar p = 0; p < NVP_DPORTS; p++) begin : g_done_check
     slot_t done_slot;
     assign done_slot = done_i[p].tag[SlotW-1:0];
-    `NVP_ASSERT(DoneLiveTag, done_i[p].valid |-> live[done_slot])
-    `NVP_ASSERT(DonePhase, done_i[p].valid |-> head_q + nvp_tag_t'(age[done_slot]) == done_i[p].tag)
-    `NVP_ASSERT(DoneOnce, done_i[p].valid |-> !done_q[done_slot])
-    `NVP_ASSERT(DoneAfterIssue, done_i[p].valid |-> next_q[done_slot] == groups_q[done_slot])
+    logic done_live;
+    // The kept last group of a trapping instruction reports done after the
+    // squash has cut it from the window, and that report is ignored.
+    assign done_live = done_i[p].valid && live[done_slot] &&
+        head_q + nvp_tag_t'(age[done_slot]) == done_i[p].tag;
+    `NVP_ASSERT(DoneOnce, done_live |-> !done_q[done_slot])
+    `NVP_ASSERT(DoneAfterIssue, done_live |-> next_q[done_slot] == groups_q[done_slot])
   end
 
   for (genvar f = 0; f < NVP_FUS; f++) begin : g_issue_check
@@ -377,7 +428,11 @@ module nvp_issue
     `NVP_ASSERT_KNOWN(RequestValidKnown, rdreq_o[f].valid)
     `NVP_ASSERT(IssueOnRequest, rd_issued_i[f] |-> rdreq_o[f].valid)
     `NVP_ASSERT(RequestStable,
-                rdreq_o[f].valid && !rd_issued_i[f] && !squash_i |=> $stable(rdreq_o[f]))
+                rdreq_o[f].valid && !rd_issued_i[f] && !squash_i.valid && !freeze_i && !hold_i
+                |=> $stable(
+                    rdreq_o[f]
+                ))
+    `NVP_ASSERT(StartedKept, rd_started_i[f] |-> rdreq_o[f].valid || squash_i.valid)
 
     // Rule 2, read straight from the request and the ready bits
     for (genvar k = 0; k < 3; k++) begin : g_source

@@ -34,9 +34,18 @@ module nvp_loop
     output nvp_dispatch_t disp_o,
     input  logic          disp_ready_i,
 
-    // commit and squash
-    input nvp_commit_t commit_i,
-    input logic        squash_i,
+    // commit and traps
+    input nvp_commit_t        commit_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Fetch restarts from the committed state whatever the trap point
+    input nvp_squash_t        squash_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic               freeze_i,
+    input logic               resume_i,
+    input nvp_resume_t        resume_ctx_i,
+    input logic               resume_scalar_valid_i,
+    input logic        [31:0] resume_scalar_i,
+    input logic               abort_i,
 
     // mode write from APB
     input logic      mode_wr_valid_i,
@@ -48,7 +57,12 @@ module nvp_loop
     output logic            [    NVP_LOOPBUF_W:0] fill_o,
     output logic                                  filling_o,
     output nvp_areg_t       [      NVP_AREGS-1:0] areg_o,
-    output logic                                  busy_o
+
+    // where fetch restarts after a trap
+    output logic                     trap_from_buffer_o,
+    output logic [NVP_LOOPBUF_W-1:0] trap_pos_o,
+
+    output logic busy_o
 );
 
   localparam int unsigned UopW = $bits(nvp_uop_t);
@@ -106,6 +120,11 @@ module nvp_loop
 
   logic needs_slot;
   logic disp_fire;
+  logic restore;
+  logic [NVP_LOOPBUF_W-1:0] commit_pos;
+
+  // A squash, a resume and an abort all restart fetch from the committed state
+  assign restore = squash_i.valid || resume_i || abort_i;
 
   // Head of the fetch stream
   assign head_uop = from_buffer ? nvp_uop_t'(ram_rdata) : fetch_uop_i;
@@ -126,10 +145,10 @@ module nvp_loop
   // squash may still replay, so it waits until every buffer fetch has committed.
   assign hold = !from_buffer && fetch_valid_i && opens_body &&
                 (buffer_busy || (stage_valid_q && stage_q.from_buffer));
-  assign advance = head_valid && (!stage_valid_q || disp_fire) && !squash_i &&
+  assign advance = head_valid && (!stage_valid_q || disp_fire) && !restore && !freeze_i &&
                    !mode_wr_valid_i && !hold;
-  assign fetch_ready_o = !from_buffer && (!stage_valid_q || disp_fire) && !squash_i &&
-                         !mode_wr_valid_i && !hold;
+  assign fetch_ready_o = !from_buffer && (!stage_valid_q || disp_fire) && !restore &&
+                         !freeze_i && !mode_wr_valid_i && !hold;
 
   nvp_loop_seq u_seq (
       .clk_i            (clk_i),
@@ -138,7 +157,7 @@ module nvp_loop
       .loop_cmd_i       (loop_cmd),
       .loop_body_i      (head_uop.imm),
       .loop_count_i     (head_uop.scalar0[NVP_COUNT_W-1:0]),
-      .squash_i         (squash_i),
+      .squash_i         (restore),
       .restore_loop_i   (restore_loop),
       .restore_pos_i    (restore_pos),
       .restore_fill_i   (restore_fill),
@@ -180,7 +199,7 @@ module nvp_loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
-    end else if (squash_i) begin
+    end else if (restore) begin
       stage_valid_q <= 1'b0;
     end else if (advance) begin
       stage_valid_q <= 1'b1;
@@ -201,7 +220,7 @@ module nvp_loop
       .rst_ni         (rst_ni),
       .dispatch_i     (disp_fire),
       .uop_i          (stage_q.uop),
-      .squash_i       (squash_i),
+      .squash_i       (restore),
       .restore_areg_i (restore_areg),
       .restore_mode_i (restore_mode),
       .mode_wr_valid_i(mode_wr_valid_i),
@@ -236,7 +255,8 @@ module nvp_loop
       .empty_o           (queue_empty),
       .buffer_busy_o     (buffer_busy),
       .commit_i          (commit_i),
-      .squash_i          (squash_i),
+      .squash_i          (restore),
+      .abort_i           (abort_i),
       .mode_wr_valid_i   (mode_wr_valid_i),
       .mode_wr_i         (mode_wr_i),
       .release_o         (release_o),
@@ -247,6 +267,7 @@ module nvp_loop
       .fill_o            (fill_o),
       .filling_o         (filling_o),
       .areg_o            (areg_o),
+      .pos_o             (commit_pos),
       .restore_mode_o    (restore_mode),
       .restore_loop_o    (restore_loop),
       .restore_pos_o     (restore_pos),
@@ -256,13 +277,34 @@ module nvp_loop
       .restore_areg_o    (restore_areg)
   );
 
+  // Resume context, for the first instruction dispatched after a resume
+  logic ctx_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_pending_q <= 1'b0;
+    end else if (resume_i) begin
+      ctx_pending_q <= 1'b1;
+    end else if (disp_fire || squash_i.valid || abort_i) begin
+      ctx_pending_q <= 1'b0;
+    end
+  end
+
   // Dispatch payload
+  // A saved element operand goes in as the scalar, so the resumed instruction
+  // does not read the register again. Its post-modify is taken from the
+  // stage, which still has the original source.
   always_comb begin
-    disp_o.resume = '0;
+    disp_o.resume = ctx_pending_q ? resume_ctx_i : '0;
     disp_o.uop = stage_q.uop;
-    disp_o.mode = run_mode;
-    disp_o.addr = run_areg.addr;
-    disp_o.base = run_areg.base;
+    if (ctx_pending_q && resume_scalar_valid_i && stage_q.uop.rd_elem) begin
+      disp_o.uop.src = NVP_SRC_SCAL;
+      disp_o.uop.rd_elem = 1'b0;
+      disp_o.uop.scalar0 = resume_scalar_i;
+    end
+    disp_o.mode   = run_mode;
+    disp_o.addr   = run_areg.addr;
+    disp_o.base   = run_areg.base;
     disp_o.length = run_areg.length;
     disp_o.groups = '0;
     if (stage_q.uop.vector) begin
@@ -276,7 +318,7 @@ module nvp_loop
 
   // Dispatch and result slot
   assign needs_slot = stage_q.uop.result;
-  assign disp_valid_o = stage_valid_q && !squash_i && !mode_wr_valid_i && !queue_full &&
+  assign disp_valid_o = stage_valid_q && !restore && !freeze_i && !mode_wr_valid_i && !queue_full &&
                         !(needs_slot && !result_slot_free_i);
   assign disp_fire = disp_valid_o && disp_ready_i;
   assign result_alloc_o = disp_fire && needs_slot;
@@ -284,9 +326,13 @@ module nvp_loop
 
   assign busy_o = stage_valid_q || !queue_empty || active;
 
+  // Position of the oldest uncommitted instruction
+  assign trap_from_buffer_o = loop_o[0].active && !(filling_o && ({1'b0, commit_pos} == fill_o));
+  assign trap_pos_o = loop_o[0].active ? commit_pos : '0;
+
   // Assertions
-  `NVP_ASSERT_KNOWN(HandshakeKnown, {fetch_valid_i, disp_ready_i, squash_i, commit_i.valid,
-                                     mode_wr_valid_i})
+  `NVP_ASSERT_KNOWN(HandshakeKnown, {fetch_valid_i, disp_ready_i, restore, freeze_i,
+                                     commit_i.valid, mode_wr_valid_i})
   `NVP_ASSERT_KNOWN(OutputsKnown, {fetch_ready_o, disp_valid_o, release_o, result_alloc_o,
                                    result_push_o, busy_o})
   `NVP_ASSERT(DispatchKnown, !disp_valid_o || !$isunknown(disp_o))
@@ -307,7 +353,7 @@ module nvp_loop
     if (!rst_ni) begin
       stalled_q <= 1'b0;
     end else begin
-      stalled_q <= disp_valid_o && !disp_ready_i && !squash_i;
+      stalled_q <= disp_valid_o && !disp_ready_i && !restore && !freeze_i;
     end
   end
 

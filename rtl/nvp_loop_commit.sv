@@ -35,6 +35,7 @@ module nvp_loop_commit
     // commit, squash and APB mode write
     input nvp_commit_t commit_i,
     input logic        squash_i,
+    input logic        abort_i,
     input logic        mode_wr_valid_i,
     input nvp_mode_t   mode_wr_i,
 
@@ -48,6 +49,7 @@ module nvp_loop_commit
     output logic            [    NVP_LOOPBUF_W:0] fill_o,
     output logic                                  filling_o,
     output nvp_areg_t       [      NVP_AREGS-1:0] areg_o,
+    output logic            [  NVP_LOOPBUF_W-1:0] pos_o,
 
     // committed state including this cycle's commit, for a squash
     output nvp_mode_t                             restore_mode_o,
@@ -137,7 +139,7 @@ module nvp_loop_commit
       tail_q <= '0;
       count_q <= '0;
       buffer_count_q <= '0;
-    end else if (squash_i) begin
+    end else if (squash_i || abort_i) begin
       head_q <= '0;
       tail_q <= '0;
       count_q <= '0;
@@ -178,6 +180,13 @@ module nvp_loop_commit
     if (mode_wr_valid_i) begin
       mode_d = mode_wr_i;
     end
+    if (abort_i) begin
+      loop_d = '0;
+      pos_d = '0;
+      fill_d = '0;
+      filling_d = 1'b0;
+      skip_d = '0;
+    end
   end
 
   assign release_o = pop && head.from_fifo;
@@ -210,6 +219,7 @@ module nvp_loop_commit
   assign fill_o = fill_q;
   assign filling_o = filling_q;
   assign areg_o = areg_q;
+  assign pos_o = pos_q;
 
   assign restore_mode_o = mode_d;
   assign restore_loop_o = loop_d;
@@ -227,6 +237,7 @@ module nvp_loop_commit
   `NVP_ASSERT(NoPushOnSquash, !(push_i && squash_i))
   `NVP_ASSERT(BufferCountBounded, buffer_count_q <= count_q)
   `NVP_ASSERT(ModeWriteOnlyIdle, !mode_wr_valid_i || (empty_o && !push_i))
+  `NVP_ASSERT(NoCommitOnAbort, abort_i |-> !pop && empty_o)
   `NVP_ASSERT(HeadKnown, !pop || !$isunknown(head))
   `NVP_COVER(CoverFull, full_o)
   `NVP_COVER(CoverCommitWithSquash, pop && squash_i)

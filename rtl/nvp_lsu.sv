@@ -26,7 +26,7 @@ module nvp_lsu
     // checks and horizon
     output nvp_clear_t                          clear_o,
     input  nvp_horizon_t                        horizon_i,
-    input  logic                                squash_i,
+    input  nvp_squash_t                         squash_i,
     input  nvp_prot_t    [NVP_PROT_REGIONS-1:0] prot_i,
     input  nvp_watch_t   [ NVP_WATCHPOINTS-1:0] watch_i,
 
@@ -55,11 +55,10 @@ module nvp_lsu
     $error("nvp_lsu: Lanes must equal NVP_LANES");
   end
 
-  // Traps are not built in this release, so squash_i stays low and is not
-  // looked at. The third operand is never read by loads or stores.
+  // The third operand is never read by loads or stores
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{squash_i, opnd_data_i[2]};
+  assign unused_inputs = ^opnd_data_i[2];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Address generation
@@ -85,6 +84,7 @@ module nvp_lsu
       .out_store_data_o (gen_store_data),
       .out_bound_fault_o(gen_bound_fault),
       .out_ready_i      (gen_ready),
+      .squash_i         (squash_i),
       .empty_o          (gen_empty)
   );
 
@@ -110,6 +110,7 @@ module nvp_lsu
       .prot_i          (prot_i),
       .watch_i         (watch_i),
       .clear_o         (clear_o),
+      .squash_i        (squash_i),
       .out_valid_o     (chk_valid),
       .out_info_o      (chk_info),
       .out_bank_o      (chk_bank),
@@ -149,8 +150,8 @@ module nvp_lsu
 
   assign drain_go = head_ready && drain_fits;
   assign load_go = chk_valid && !chk_info.store && return_ready && !overlap && load_fits &&
-      !drain_go;
-  assign store_go = chk_valid && chk_info.store && sbuf_ready;
+      !drain_go && !squash_i.valid;
+  assign store_go = chk_valid && chk_info.store && sbuf_ready && !squash_i.valid;
   assign chk_leave = load_go || store_go;
 
   always_comb begin
@@ -195,6 +196,7 @@ module nvp_lsu
       .head_row_o  (head_row),
       .head_data_o (head_data),
       .drain_i     (drain_go),
+      .squash_i    (squash_i),
       .empty_o     (sbuf_empty)
   );
 
@@ -236,6 +238,7 @@ module nvp_lsu
       .ret_tag_i    (return_tag),
       .ret_data_i   (tcm_rdata_i),
       .horizon_i    (horizon_i),
+      .squash_i     (squash_i),
       .wrreq_o      (wrreq_o),
       .wr_data_o    (wr_data_o),
       .wr_gnt_i     (wr_gnt_i),
@@ -266,7 +269,8 @@ module nvp_lsu
   // Store buffer fields the drain does not need
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_head;
-  assign unused_head = ^{head_info.first, head_info.vd, head_info.store, head_info.group};
+  assign unused_head = ^{head_info.first, head_info.vd, head_info.store, head_info.group,
+                         head_info.nowatch};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The checks sample rst_ni through disable iff, beside the asynchronous

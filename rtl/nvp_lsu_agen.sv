@@ -27,6 +27,8 @@ module nvp_lsu_agen
     output logic                                out_bound_fault_o,
     input  logic                                out_ready_i,
 
+    input nvp_squash_t squash_i,
+
     output logic empty_o
 );
 
@@ -79,30 +81,58 @@ module nvp_lsu_agen
   end
 
   // Address stage registers
-  logic                                a_valid_q;
-  nvp_lsu_info_t                       a_info_q;
-  logic          [NVP_LANES-1:0][31:0] a_offset_q;
-  logic          [NVP_LANES-1:0][31:0] a_store_data_q;
-  logic          [         31:0]       a_addr_q;
-  logic          [         31:0]       a_base_q;
-  logic          [         31:0]       a_length_q;
-  logic          [         32:0]       a_end_q;
-  wide_t                               a_step_q;
-  logic          [         34:0]       a_span_q;
-  logic                                a_circular_q;
-  logic                                a_ready;
-  logic                                w_valid_q;
-  logic                                w_load;
+  logic                                  a_valid_q;
+  nvp_lsu_info_t                         a_info_q;
+  logic          [  NVP_LANES-1:0][31:0] a_offset_q;
+  logic          [  NVP_LANES-1:0][31:0] a_store_data_q;
+  logic          [           31:0]       a_addr_q;
+  logic          [           31:0]       a_base_q;
+  logic          [           31:0]       a_length_q;
+  logic          [           32:0]       a_end_q;
+  wide_t                                 a_step_q;
+  logic          [           34:0]       a_span_q;
+  logic                                  a_circular_q;
+  logic                                  a_ready;
+  logic                                  w_valid_q;
+  logic                                  w_load;
+  logic          [NVP_GROUP_W-1:0]       a_seek_q;
+  logic                                  a_based_q;
+  logic                                  seeking;
+  logic          [  NVP_LANES-1:0]       in_nowatch;
+  logic          [  NVP_LANES-1:0]       a_keep;
+  logic          [  NVP_LANES-1:0]       w_keep;
 
-  assign w_load = a_valid_q && (!w_valid_q || out_ready_i);
-  assign a_ready = !a_valid_q || w_load;
+  // A resumed instruction starts at a later group. Its group base is found by
+  // stepping from X once per group in the address stage, because a circular
+  // base cannot be formed with one multiply.
+  assign seeking = a_valid_q && (a_seek_q != '0);
+  assign w_load = a_valid_q && (!w_valid_q || out_ready_i) && !seeking && !squash_i.valid;
+  assign a_ready = (!a_valid_q || w_load) && !squash_i.valid;
   assign in_ready_o = a_ready;
+
+  // Watchpoint suppressed at the resume element
+  always_comb begin
+    in_nowatch = '0;
+    if (in_grp_i.first && disp.resume.resumed && disp.resume.suppress_watch &&
+        in_grp_i.group == disp.resume.elem[NVP_ELEM_W-1:NVP_LANE_W]) begin
+      in_nowatch[disp.resume.elem[NVP_LANE_W-1:0]] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
+      a_seek_q  <= '0;
+      a_based_q <= 1'b0;
     end else if (a_ready) begin
       a_valid_q <= in_valid_i;
+      a_seek_q  <= (in_valid_i && in_grp_i.first && !indexed) ? in_grp_i.group : '0;
+      a_based_q <= 1'b0;
+    end else if (squash_i.valid) begin
+      a_valid_q <= a_valid_q && (a_keep != '0);
+    end else if (seeking) begin
+      a_seek_q  <= a_seek_q - 1'b1;
+      a_based_q <= 1'b1;
     end
   end
 
@@ -115,6 +145,7 @@ module nvp_lsu_agen
       a_info_q.mask <= in_grp_i.mask;
       a_info_q.vd <= disp.uop.vd;
       a_info_q.store <= disp.uop.func == NVP_LSU_VST;
+      a_info_q.nowatch <= in_nowatch;
       a_offset_q <= offset;
       a_store_data_q <= in_store_data_i;
       a_addr_q <= disp.addr;
@@ -124,8 +155,12 @@ module nvp_lsu_agen
       a_step_q <= indexed ? '0 : wide_t'($signed({stride, 3'b000}));
       a_span_q <= {stride_magnitude, 3'b000};
       a_circular_q <= disp.uop.circ && !indexed;
+    end else if (squash_i.valid) begin
+      a_info_q.mask <= a_keep;
     end
   end
+
+  assign a_keep = nvp_squash_mask(squash_i, a_info_q.tag, a_info_q.group, a_info_q.mask);
 
   // Group base and element addresses
   logic [31:0] run_q;
@@ -134,7 +169,7 @@ module nvp_lsu_agen
   logic [NVP_LANES-1:0][31:0] addr;
   logic bound_fault;
 
-  assign group_base = a_info_q.first ? a_addr_q : run_q;
+  assign group_base = (a_info_q.first && !a_based_q) ? a_addr_q : run_q;
 
   always_comb begin
     for (int lane = 0; lane < NVP_LANES; lane++) begin
@@ -159,7 +194,7 @@ module nvp_lsu_agen
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= '0;
-    end else if (w_load) begin
+    end else if (w_load || seeking) begin
       run_q <= next_base;
     end
   end
@@ -170,15 +205,22 @@ module nvp_lsu_agen
   logic          [NVP_LANES-1:0][31:0] w_store_data_q;
   logic                                w_bound_fault_q;
 
+  assign w_keep = nvp_squash_mask(squash_i, w_info_q.tag, w_info_q.group, w_info_q.mask);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_q <= 1'b0;
+    end else if (squash_i.valid) begin
+      w_valid_q <= w_valid_q && (w_keep != '0) && !out_ready_i;
     end else if (!w_valid_q || out_ready_i) begin
-      w_valid_q <= a_valid_q;
+      w_valid_q <= a_valid_q && !seeking;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (squash_i.valid) begin
+      w_info_q.mask <= w_keep;
+    end
     if (w_load) begin
       w_info_q <= a_info_q;
       w_addr_q <= addr;
@@ -197,11 +239,13 @@ module nvp_lsu_agen
   // The checks sample rst_ni through disable iff, beside the asynchronous
   // resets of the flops, which is intended.
   /* verilator lint_off SYNCASYNCNET */
-  // The running base assumes an instruction starts at group 0, which holds
-  // while traps are not taken.
-  `NVP_ASSERT(FirstGroupIsZero, in_valid_i && in_grp_i.first |-> in_grp_i.group == '0)
-  `NVP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_info_o))
-  `NVP_ASSERT(InputHeld, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_grp_i))
+  `NVP_ASSERT(LaterStartOnlyOnResume,
+              in_valid_i && in_grp_i.first && in_grp_i.group != '0 |-> disp.resume.resumed)
+  `NVP_ASSERT(OutputHeld, out_valid_o && !out_ready_i && !squash_i.valid |=> out_valid_o && $stable
+                          (out_info_o))
+  `NVP_ASSERT(InputHeld, in_valid_i && !in_ready_o && !squash_i.valid |=> in_valid_i && $stable
+                         (in_grp_i))
+  `NVP_COVER(SeekResumeBase, seeking)
   `NVP_ASSERT_KNOWN(ValidKnown, {in_ready_o, out_valid_o})
   `NVP_COVER(CircularGroup, w_load && a_circular_q && !bound_fault)
   /* verilator lint_on SYNCASYNCNET */

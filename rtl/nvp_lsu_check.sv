@@ -2,9 +2,9 @@
 //
 // Every active lane of a group is checked for alignment, TCM range, the
 // protection regions, the circular bound and the watchpoints in one stage.
-// The result goes out on clear_o once per group, and only a group without a
-// fault moves on. After a fault we drop the later groups of that instruction
-// without a report, because nothing of it may move past the trap point.
+// The result goes out on clear_o once per group. A group with a fault moves on
+// with only its lanes below the failing one, which land once the trap is
+// taken, and we drop the later groups of that instruction without a report.
 `include "nvp_assert.svh"
 
 module nvp_lsu_check
@@ -21,9 +21,10 @@ module nvp_lsu_check
     input  logic                                in_bound_fault_i,
     output logic                                in_ready_o,
 
-    input  nvp_prot_t  [NVP_PROT_REGIONS-1:0] prot_i,
-    input  nvp_watch_t [ NVP_WATCHPOINTS-1:0] watch_i,
-    output nvp_clear_t                        clear_o,
+    input  nvp_prot_t   [NVP_PROT_REGIONS-1:0] prot_i,
+    input  nvp_watch_t  [ NVP_WATCHPOINTS-1:0] watch_i,
+    output nvp_clear_t                         clear_o,
+    input  nvp_squash_t                        squash_i,
 
     output logic                                              out_valid_o,
     output nvp_lsu_info_t                                     out_info_o,
@@ -68,7 +69,7 @@ module nvp_lsu_check
 
       prot_fail[lane] = in_info_i.mask[lane] &&
           (misaligned[lane] || outside[lane] || refused[lane] || in_bound_fault_i);
-      watch_hit[lane] = in_info_i.mask[lane] && watched[lane];
+      watch_hit[lane] = in_info_i.mask[lane] && watched[lane] && !in_info_i.nowatch[lane];
 
       if (misaligned[lane]) begin
         lane_detail[lane] = NVP_FAULT_ALIGN;
@@ -135,7 +136,12 @@ module nvp_lsu_check
   logic drop_q;
   nvp_tag_t drop_tag_q;
 
-  assign in_ready_o = !out_valid_o || out_ready_i;
+  logic [NVP_LANES-1:0] below_fail;
+  logic [NVP_LANES-1:0] out_keep;
+
+  assign below_fail = in_info_i.mask & ~({NVP_LANES{1'b1}} << fail_lane);
+  assign out_keep = nvp_squash_mask(squash_i, out_info_o.tag, out_info_o.group, out_info_o.mask);
+  assign in_ready_o = (!out_valid_o || out_ready_i) && !squash_i.valid;
   assign in_fire = in_valid_i && in_ready_o;
   assign dropping = drop_q && (in_info_i.tag == drop_tag_q);
 
@@ -170,14 +176,22 @@ module nvp_lsu_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
+    end else if (squash_i.valid) begin
+      out_valid_q <= out_valid_q && (out_keep != '0);
     end else if (in_ready_o) begin
-      out_valid_q <= in_fire && !dropping && !fault;
+      out_valid_q <= in_fire && !dropping && (!fault || below_fail != '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (squash_i.valid) begin
+      out_info_o.mask <= out_keep;
+    end
     if (in_fire) begin
       out_info_o <= in_info_i;
+      if (fault) begin
+        out_info_o.mask <= below_fail;
+      end
       out_store_data_o <= in_store_data_i;
       out_low_o <= low_tree[LevelW][0];
       out_high_o <= high_tree[LevelW][0];
@@ -193,7 +207,8 @@ module nvp_lsu_check
   // The checks sample rst_ni through disable iff, beside the asynchronous
   // resets of the flops, which is intended.
   /* verilator lint_off SYNCASYNCNET */
-  `NVP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_info_o))
+  `NVP_ASSERT(OutputHeld, out_valid_o && !out_ready_i && !squash_i.valid |=> out_valid_o && $stable
+                          (out_info_o))
   `NVP_ASSERT(FaultHasCause, clear_o.valid && clear_o.fault |-> clear_o.cause != NVP_CAUSE_NONE)
   `NVP_ASSERT_KNOWN(ClearKnown, clear_o.valid)
   `NVP_ASSERT_KNOWN(ValidKnown, out_valid_o)

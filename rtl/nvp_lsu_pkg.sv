@@ -26,6 +26,7 @@ package nvp_lsu_pkg;
     logic [NVP_LANES-1:0] mask;
     logic [NVP_VREG_W-1:0] vd;
     logic store;
+    logic [NVP_LANES-1:0] nowatch;
   } nvp_lsu_info_t;
 
   // Where a load word goes when the bank returns it

@@ -23,6 +23,7 @@ module nvp_lsu_return
     input logic          [NVP_TCM_BANKS-1:0][31:0] ret_data_i,
 
     input  nvp_horizon_t                       horizon_i,
+    input  nvp_squash_t                        squash_i,
     output nvp_wrreq_t                         wrreq_o,
     output logic         [NVP_LANES-1:0][31:0] wr_data_o,
     input  logic                               wr_gnt_i,
@@ -39,6 +40,8 @@ module nvp_lsu_return
   logic          [NVP_LANES-1:0][         31:0] data_q    [Depth];
   logic          [    SlotW-1:0]                head_q;
   logic          [    SlotW-1:0]                tail_q;
+  logic          [    Depth-1:0]                dead_q;
+  logic          [    Depth-1:0][NVP_LANES-1:0] keep;
 
   // Allocation and retirement
   logic                                         retire;
@@ -47,11 +50,24 @@ module nvp_lsu_return
   assign alloc_ready_o = !valid_q[tail_q];
   assign alloc_slot_o = tail_q;
   assign head_info = info_q[head_q];
-  assign retire = wrreq_o.valid && wr_gnt_i;
+  // Squashed loads still get their words from the banks, because they are
+  // already queued there. Their slots then leave without a write.
+  logic dead_retire;
+
+  assign dead_retire = valid_q[head_q] && dead_q[head_q] && (&arrived_q[head_q]);
+  assign retire = (wrreq_o.valid && wr_gnt_i) || dead_retire;
+
+  always_comb begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      keep[slot] =
+          nvp_squash_mask(squash_i, info_q[slot].tag, info_q[slot].group, info_q[slot].mask);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      dead_q <= '0;
       arrived_q <= '0;
       head_q <= '0;
       tail_q <= '0;
@@ -61,7 +77,13 @@ module nvp_lsu_return
           arrived_q[ret_tag_i[b].slot][ret_tag_i[b].lane] <= 1'b1;
         end
       end
+      if (squash_i.valid) begin
+        for (int slot = 0; slot < Depth; slot++) begin
+          if (keep[slot] == '0) dead_q[slot] <= 1'b1;
+        end
+      end
       if (alloc_valid_i) begin
+        dead_q[tail_q] <= 1'b0;
         valid_q[tail_q] <= 1'b1;
         arrived_q[tail_q] <= ~alloc_info_i.mask;
         tail_q <= tail_q + 1'b1;
@@ -74,6 +96,11 @@ module nvp_lsu_return
   end
 
   always_ff @(posedge clk_i) begin
+    if (squash_i.valid) begin
+      for (int slot = 0; slot < Depth; slot++) begin
+        info_q[slot].mask <= keep[slot];
+      end
+    end
     if (alloc_valid_i) begin
       info_q[tail_q] <= alloc_info_i;
     end
@@ -86,7 +113,7 @@ module nvp_lsu_return
 
   // Register file write of the oldest slot
   always_comb begin
-    wrreq_o.valid = valid_q[head_q] && (&arrived_q[head_q]) &&
+    wrreq_o.valid = valid_q[head_q] && !dead_q[head_q] && (&arrived_q[head_q]) &&
         nvp_may_write(horizon_i, head_info.tag, head_info.group);
     wrreq_o.tag = head_info.tag;
     wrreq_o.vreg = head_info.vd;
@@ -100,7 +127,7 @@ module nvp_lsu_return
     if (!rst_ni) begin
       load_done_o <= '0;
     end else begin
-      load_done_o.valid <= retire && head_info.last;
+      load_done_o.valid <= retire && !dead_retire && head_info.last;
       load_done_o.tag   <= head_info.tag;
     end
   end
@@ -110,7 +137,7 @@ module nvp_lsu_return
   // Unused fields of the group record
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_info;
-  assign unused_info = ^{head_info.first, head_info.store};
+  assign unused_info = ^{head_info.first, head_info.store, head_info.nowatch};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The checks sample rst_ni through disable iff, beside the asynchronous
@@ -121,8 +148,10 @@ module nvp_lsu_return
     `NVP_ASSERT(ReturnOnce, ret_valid_i[b] |-> !arrived_q[ret_tag_i[b].slot][ret_tag_i[b].lane])
   end
   `NVP_ASSERT(NoOverflow, alloc_valid_i |-> alloc_ready_o)
+  `NVP_ASSERT(NoAllocOnSquash, squash_i.valid |-> !alloc_valid_i)
   `NVP_ASSERT(GrantOnRequest, wr_gnt_i |-> wrreq_o.valid)
-  `NVP_ASSERT(RequestHeld, wrreq_o.valid && !wr_gnt_i |=> wrreq_o.valid && $stable(wrreq_o))
+  `NVP_ASSERT(RequestHeld,
+              wrreq_o.valid && !wr_gnt_i && !squash_i.valid |=> wrreq_o.valid && $stable(wrreq_o))
   `NVP_ASSERT_KNOWN(RequestKnown, wrreq_o.valid)
   `NVP_COVER(WriteStalled, wrreq_o.valid && !wr_gnt_i)
   /* verilator lint_on SYNCASYNCNET */

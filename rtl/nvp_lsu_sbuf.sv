@@ -34,6 +34,7 @@ module nvp_lsu_sbuf
     output logic          [NVP_LANES-1:0][ NVP_TCM_ROW_W-1:0] head_row_o,
     output logic          [NVP_LANES-1:0][              31:0] head_data_o,
     input  logic                                              drain_i,
+    input  nvp_squash_t                                       squash_i,
     output logic                                              empty_o
 );
 
@@ -52,6 +53,22 @@ module nvp_lsu_sbuf
 
   assign fill_ready_o = !valid_q[tail_q];
 
+  // A squash keeps the older entries, which sit in order from the head, and
+  // cuts the tail back behind them.
+  logic [Depth-1:0][NVP_LANES-1:0] keep;
+  logic [Depth-1:0] survive;
+  logic [PtrW:0] survivors;
+
+  always_comb begin
+    survivors = '0;
+    for (int entry = 0; entry < Depth; entry++) begin
+      keep[entry] =
+          nvp_squash_mask(squash_i, info_q[entry].tag, info_q[entry].group, info_q[entry].mask);
+      survive[entry] = valid_q[entry] && keep[entry] != '0;
+      survivors = survivors + (PtrW + 1)'(survive[entry]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -62,6 +79,10 @@ module nvp_lsu_sbuf
         valid_q[tail_q] <= 1'b1;
         tail_q <= tail_q + 1'b1;
       end
+      if (squash_i.valid) begin
+        valid_q <= survive;
+        tail_q  <= head_q + PtrW'(survivors);
+      end
       if (drain_i) begin
         valid_q[head_q] <= 1'b0;
         head_q <= head_q + 1'b1;
@@ -70,6 +91,11 @@ module nvp_lsu_sbuf
   end
 
   always_ff @(posedge clk_i) begin
+    if (squash_i.valid) begin
+      for (int entry = 0; entry < Depth; entry++) begin
+        info_q[entry].mask <= keep[entry];
+      end
+    end
     if (fill_valid_i) begin
       info_q[tail_q] <= fill_info_i;
       bank_q[tail_q] <= fill_bank_i;
@@ -105,6 +131,7 @@ module nvp_lsu_sbuf
   // resets of the flops, which is intended.
   /* verilator lint_off SYNCASYNCNET */
   `NVP_ASSERT(NoOverflow, fill_valid_i |-> fill_ready_o)
+  `NVP_ASSERT(NoFillOnSquash, squash_i.valid |-> !fill_valid_i)
   `NVP_ASSERT(NoUnderflow, drain_i |-> head_ready_o)
   `NVP_ASSERT(OnlyStores, fill_valid_i |-> fill_info_i.store)
   `NVP_ASSERT_KNOWN(ValidKnown, valid_q)

@@ -36,10 +36,7 @@ module nvp_mac
     input  logic                         wr_gnt_i,
 
     input  nvp_horizon_t horizon_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Traps are not built in this release, so nothing is ever squashed here.
-    input  logic         squash_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  nvp_squash_t  squash_i,
     output nvp_done_t    done_o,
     output logic         sat_set_o,
     output logic         busy_o
@@ -167,6 +164,28 @@ module nvp_mac
     end
   end
 
+  // Lanes that survive a squash, per stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the tag, group and mask of a control word decide
+  function automatic logic [Lanes-1:0] survive(ctl_t ctl);
+    return Lanes'(nvp_squash_mask(squash_i, ctl.tag, ctl.group, NVP_LANES'(ctl.mask)));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [Lanes-1:0] skid_keep;
+  logic [Lanes-1:0] op_keep;
+  logic [Lanes-1:0] m1_keep;
+  logic [M2Depth-1:0][Lanes-1:0] m2_keep;
+
+  always_comb begin
+    skid_keep = survive(skid_q);
+    op_keep   = survive(op_q);
+    m1_keep   = survive(m1_q);
+    for (int unsigned slot = 0; slot < M2Depth; slot++) begin
+      m2_keep[slot] = survive(m2_q[slot]);
+    end
+  end
+
   // stage moves
   // A stage loads when the one after it is empty or moving on. The chain
   // starts at wr_gnt_i and horizon_i, so it ends at the skid register and
@@ -175,16 +194,18 @@ module nvp_mac
   assign may_write = nvp_may_write(horizon_i, m2_head.tag, m2_head.group);
   assign rs_leave = rs_valid_q && (!rs_q.reg_write || wr_gnt_i);
   assign rs_load = ac_valid_q && (!rs_valid_q || rs_leave);
-  assign ac_load = m2_valid_q[0] && may_write && (!ac_valid_q || rs_load);
+  // In a squash cycle the stages up to M2 stand still, so that the squash
+  // can cut their groups in place. AC and RS only hold groups past the horizon.
+  assign ac_load = m2_valid_q[0] && may_write && (!ac_valid_q || rs_load) && !squash_i.valid;
   assign m2_pop = ac_load;
-  assign m2_push = m1_valid_q && (!m2_valid_q[M2Depth-1] || m2_pop);
-  assign m1_load = op_valid_q && (!m1_valid_q || m2_push);
-  assign op_free = !op_valid_q || m1_load;
+  assign m2_push = m1_valid_q && (!m2_valid_q[M2Depth-1] || m2_pop) && !squash_i.valid;
+  assign m1_load = op_valid_q && (!m1_valid_q || m2_push) && !squash_i.valid;
+  assign op_free = (!op_valid_q || m1_load) && !squash_i.valid;
 
   // skid register
   // A group accepted while OP cannot move waits here, and ready drops until
   // OP has taken it.
-  assign opnd_ready_o = !skid_valid_q;
+  assign opnd_ready_o = !skid_valid_q && !squash_i.valid;
   assign accept = opnd_valid_i && opnd_ready_o;
   assign skid_load = accept && !op_free;
   assign op_load = (skid_valid_q || opnd_valid_i) && op_free;
@@ -199,6 +220,9 @@ module nvp_mac
         skid_q <= decoded;
       end else if (op_free) begin
         skid_valid_q <= 1'b0;
+      end else if (squash_i.valid) begin
+        skid_valid_q <= skid_valid_q && (skid_keep != '0);
+        skid_q.mask  <= skid_keep;
       end
     end
   end
@@ -223,6 +247,13 @@ module nvp_mac
       end
       if (rs_load || rs_leave) begin
         rs_valid_q <= rs_load;
+      end
+      if (squash_i.valid) begin
+        if (op_keep == '0) op_valid_q <= 1'b0;
+        if (m1_keep == '0) m1_valid_q <= 1'b0;
+        for (int unsigned slot = 0; slot < M2Depth; slot++) begin
+          if (m2_keep[slot] == '0) m2_valid_q[slot] <= 1'b0;
+        end
       end
     end
   end
@@ -254,6 +285,13 @@ module nvp_mac
       end
       if (rs_load) begin
         rs_q <= ac_q;
+      end
+      if (squash_i.valid) begin
+        op_q.mask <= op_keep;
+        m1_q.mask <= m1_keep;
+        for (int unsigned slot = 0; slot < M2Depth; slot++) begin
+          m2_q[slot].mask <= m2_keep[slot];
+        end
       end
     end
   end
@@ -351,13 +389,16 @@ module nvp_mac
   `NVP_ASSERT(AccWriteAllowed, !(ac_load && m2_head.acc_write) || may_write)
   `NVP_ASSERT(GntOnlyOnRequest, !wr_gnt_i || wrreq_o.valid)
   `NVP_ASSERT(SkidNoOverwrite, !(skid_load && skid_valid_q))
-  `NVP_ASSERT(SkidStable, (skid_valid_q && !op_free) |=> (skid_valid_q && $stable(skid_q)))
+  `NVP_ASSERT(SkidStable,
+              (skid_valid_q && !op_free && !squash_i.valid) |=> (skid_valid_q && $stable(skid_q)))
+  `NVP_ASSERT(SquashKeepsAcRs, squash_i.valid && ac_valid_q |-> survive(ac_q) == ac_q.mask)
 
   // M2 queue
   `NVP_ASSERT(M2NoOverflow, !(m2_push && m2_valid_q[M2Depth-1] && !m2_pop))
   `NVP_ASSERT(M2NoUnderflow, !m2_pop || m2_valid_q[0])
   `NVP_ASSERT(M2ValidPacked, (m2_valid_q & (m2_valid_q + M2Depth'(1))) == '0)
-  `NVP_ASSERT(M2HeadStable, (m2_valid_q[0] && !m2_pop) |=> (m2_valid_q[0] && $stable(m2_head)))
+  `NVP_ASSERT(M2HeadStable,
+              (m2_valid_q[0] && !m2_pop && !squash_i.valid) |=> (m2_valid_q[0] && $stable(m2_head)))
 
   // pipeline invariants
   `NVP_ASSERT(DoneAfterLeave, !done_q.valid || $past(rs_leave))

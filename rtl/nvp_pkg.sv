@@ -212,7 +212,8 @@ package nvp_pkg;
     NVP_CAUSE_FP        = 3'd2,
     NVP_CAUSE_WATCH     = 3'd3,
     NVP_CAUSE_INTERRUPT = 3'd4,
-    NVP_CAUSE_HALT      = 3'd5
+    NVP_CAUSE_HALT      = 3'd5,
+    NVP_CAUSE_ABORT     = 3'd6
   } nvp_cause_e;
 
   // Protection fault detail
@@ -493,8 +494,8 @@ package nvp_pkg;
 
   // Lanes of a group that survive a squash
   function automatic logic [NVP_LANES-1:0] nvp_squash_mask(nvp_squash_t squash, nvp_tag_t tag,
-                                                         logic [NVP_GROUP_W-1:0] group,
-                                                         logic [NVP_LANES-1:0] mask);
+                                                           logic [NVP_GROUP_W-1:0] group,
+                                                           logic [NVP_LANES-1:0] mask);
     if (!squash.valid || nvp_older(tag, squash.tag)) begin
       return mask;
     end

@@ -133,10 +133,24 @@ module nvp_top
   nvp_done_t       [      NVP_DPORTS-1:0]                                     done;
   nvp_horizon_t                                                               horizon;
   nvp_commit_t                                                                commit;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the valid bit is read until the units squash by trap point.
   nvp_squash_t                                                                squash;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                                       freeze;
+  logic                                                                       hold;
+  logic                                                                       resume;
+  nvp_resume_t                                                                resume_ctx;
+  logic                                                                       resume_scalar_valid;
+  logic            [                31:0]                                     resume_scalar;
+  logic                                                                       abort;
+  logic                                                                       cmd_hold;
+  logic            [      NVP_WINDOW-1:0][    NVP_GROUP_W:0]                  issue_next;
+  logic            [         NVP_FUS-1:0]                                     rd_started;
+  nvp_tag_t        [         NVP_FUS-1:0]                                     req_tag;
+  logic            [                 1:0]                                     elem_read;
+  nvp_tag_t        [                 1:0]                                     elem_tag;
+  logic            [                 1:0][             31:0]                  elem_value;
+  logic            [      NVP_CMDQ_W-1:0]                                     fifo_slot;
+  logic                                                                       trap_from_buffer;
+  logic            [   NVP_LOOPBUF_W-1:0]                                     trap_buffer_pos;
 
   // host control and status
   logic                                                                       halt_req;
@@ -210,6 +224,9 @@ module nvp_top
       .fetch_ready_i     (fetch_ready),
       .release_i         (release_entry),
       .squash_i          (squash.valid),
+      .abort_i           (abort),
+      .cmd_hold_i        (cmd_hold),
+      .commit_slot_o     (fifo_slot),
       .result_slot_free_o(result_slot_free),
       .result_alloc_i    (result_alloc),
       .result_push_i     (result_push),
@@ -240,31 +257,39 @@ module nvp_top
   );
 
   nvp_loop u_loop (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .fetch_valid_i     (fetch_valid),
-      .fetch_uop_i       (fetch_uop),
-      .fetch_slot_i      (fetch_slot),
-      .fetch_ready_o     (fetch_ready),
-      .release_o         (release_entry),
-      .result_slot_free_i(result_slot_free),
-      .result_alloc_o    (result_alloc),
-      .result_wait_o     (result_wait),
-      .result_push_o     (result_push),
-      .result_data_o     (result_data),
-      .disp_valid_o      (disp_valid),
-      .disp_o            (disp),
-      .disp_ready_i      (disp_ready),
-      .commit_i          (commit),
-      .squash_i          (squash.valid),
-      .mode_wr_valid_i   (mode_wr_valid),
-      .mode_wr_i         (mode_wr),
-      .mode_o            (mode),
-      .loop_o            (loop_state),
-      .fill_o            (fill),
-      .filling_o         (filling),
-      .areg_o            (areg),
-      .busy_o            (loop_busy)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .fetch_valid_i        (fetch_valid),
+      .fetch_uop_i          (fetch_uop),
+      .fetch_slot_i         (fetch_slot),
+      .fetch_ready_o        (fetch_ready),
+      .release_o            (release_entry),
+      .result_slot_free_i   (result_slot_free),
+      .result_alloc_o       (result_alloc),
+      .result_wait_o        (result_wait),
+      .result_push_o        (result_push),
+      .result_data_o        (result_data),
+      .disp_valid_o         (disp_valid),
+      .disp_o               (disp),
+      .disp_ready_i         (disp_ready),
+      .commit_i             (commit),
+      .squash_i             (squash),
+      .freeze_i             (freeze),
+      .resume_i             (resume),
+      .resume_ctx_i         (resume_ctx),
+      .resume_scalar_valid_i(resume_scalar_valid),
+      .resume_scalar_i      (resume_scalar),
+      .abort_i              (abort),
+      .mode_wr_valid_i      (mode_wr_valid),
+      .mode_wr_i            (mode_wr),
+      .mode_o               (mode),
+      .loop_o               (loop_state),
+      .fill_o               (fill),
+      .filling_o            (filling),
+      .areg_o               (areg),
+      .trap_from_buffer_o   (trap_from_buffer),
+      .trap_pos_o           (trap_buffer_pos),
+      .busy_o               (loop_busy)
   );
 
   nvp_issue #(
@@ -283,7 +308,12 @@ module nvp_top
       .done_i      (done),
       .commit_i    (commit),
       .lsu_quiet_i (lsu_quiet),
-      .squash_i    (squash.valid),
+      .freeze_i    (freeze),
+      .hold_i      (hold),
+      .squash_i    (squash),
+      .resume_i    (resume),
+      .rd_started_i(rd_started),
+      .next_o      (issue_next),
       .busy_o      (issue_busy)
   );
 
@@ -295,6 +325,8 @@ module nvp_top
       .rst_ni      (rst_n),
       .rdreq_i     (rdreq),
       .rd_issued_o (rd_issued),
+      .rd_started_o(rd_started),
+      .squash_i    (squash),
       .opnd_valid_o(opnd_valid),
       .opnd_grp_o  (opnd_grp),
       .opnd_data_o (opnd_data),
@@ -320,7 +352,7 @@ module nvp_top
       .wr_data_o   (wr_data[NVP_WP_MAC]),
       .wr_gnt_i    (wr_gnt[NVP_WP_MAC]),
       .horizon_i   (horizon),
-      .squash_i    (squash.valid),
+      .squash_i    (squash),
       .done_o      (done[NVP_DP_MAC]),
       .sat_set_o   (sat_set),
       .busy_o      (mac_busy)
@@ -337,7 +369,7 @@ module nvp_top
       .opnd_ready_o(opnd_ready[NVP_FU_LSU]),
       .clear_o     (clear[NVP_CP_LSU]),
       .horizon_i   (horizon),
-      .squash_i    (squash.valid),
+      .squash_i    (squash),
       .prot_i      (prot),
       .watch_i     (watch),
       .wrreq_o     (wrreq[NVP_WP_LSU]),
@@ -373,26 +405,59 @@ module nvp_top
   assign done[NVP_DP_PERM] = '0;
   assign clear[NVP_CP_FMA] = '0;
 
+  // Element operands as the first group of an instruction reaches its unit,
+  // kept for the trap record
+  for (genvar k = 0; k < 2; k++) begin : g_elem_read
+    localparam int unsigned Unit = (k == 0) ? NVP_FU_MAC : NVP_FU_FMA;
+    assign elem_read[k] = opnd_valid[Unit] && opnd_ready[Unit] && opnd_grp[Unit].first &&
+        opnd_grp[Unit].disp.uop.rd_elem;
+    assign elem_tag[k] = opnd_grp[Unit].tag;
+    assign elem_value[k] = opnd_elem[Unit];
+  end
+
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_req_tag
+    assign req_tag[f] = rdreq[f].grp.tag;
+  end
+
   nvp_trap u_trap (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .dispatched_i (dispatched),
-      .clear_i      (clear),
-      .horizon_o    (horizon),
-      .commit_o     (commit),
-      .squash_o     (squash),
-      .irq_req_i    (irq_req_i),
-      .halt_req_i   (halt_req),
-      .resume_req_i (resume_req),
-      .abort_req_i  (abort_req),
-      .trapped_o    (trapped),
-      .halted_o     (halted),
-      .trap_event_o (trap_event),
-      .halt_event_o (halt_event),
-      .trap_cause_o (trap_cause),
-      .trap_pos_o   (trap_pos),
-      .trap_scalar_o(trap_scalar),
-      .busy_o       (trap_busy)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .dispatched_i         (dispatched),
+      .disp_resume_i        (disp.resume),
+      .clear_i              (clear),
+      .horizon_o            (horizon),
+      .commit_o             (commit),
+      .squash_o             (squash),
+      .issue_next_i         (issue_next),
+      .req_started_i        (rd_started),
+      .req_tag_i            (req_tag),
+      .elem_read_i          (elem_read),
+      .elem_tag_i           (elem_tag),
+      .elem_value_i         (elem_value),
+      .fifo_slot_i          (fifo_slot),
+      .from_buffer_i        (trap_from_buffer),
+      .buffer_pos_i         (trap_buffer_pos),
+      .freeze_o             (freeze),
+      .hold_o               (hold),
+      .resume_o             (resume),
+      .resume_ctx_o         (resume_ctx),
+      .resume_scalar_valid_o(resume_scalar_valid),
+      .resume_scalar_o      (resume_scalar),
+      .abort_o              (abort),
+      .cmd_hold_o           (cmd_hold),
+      .quiescent_i          (quiescent),
+      .irq_req_i            (irq_req_i),
+      .halt_req_i           (halt_req),
+      .resume_req_i         (resume_req),
+      .abort_req_i          (abort_req),
+      .trapped_o            (trapped),
+      .halted_o             (halted),
+      .trap_event_o         (trap_event),
+      .halt_event_o         (halt_event),
+      .trap_cause_o         (trap_cause),
+      .trap_pos_o           (trap_pos),
+      .trap_scalar_o        (trap_scalar),
+      .busy_o               (trap_busy)
   );
 
   nvp_tcm u_tcm (
@@ -447,7 +512,7 @@ module nvp_top
   `NVP_ASSERT_KNOWN(CmdReadyKnown, cmd_ready_o, clk_i, rst_n)
   `NVP_ASSERT_KNOWN(ResultValidKnown, res_valid_o, clk_i, rst_n)
   `NVP_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_n)
-  `NVP_ASSERT(ResultStable, res_valid_o && !res_ready_i |=> res_valid_o && $stable(res_data_o),
-              clk_i, rst_n)
+  `NVP_ASSERT(ResultStable, res_valid_o && !res_ready_i && !abort |=> res_valid_o && $stable
+                            (res_data_o), clk_i, rst_n)
 
 endmodule

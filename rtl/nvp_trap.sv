@@ -9,17 +9,41 @@ module nvp_trap
     input logic clk_i,
     input logic rst_ni,
 
-    input  nvp_dispatched_t                  dispatched_i,
-    input  nvp_clear_t      [NVP_CPORTS-1:0] clear_i,
-    output nvp_horizon_t                     horizon_o,
-    output nvp_commit_t                      commit_o,
-    output nvp_squash_t                      squash_o,
+    // window
+    input  nvp_dispatched_t                                 dispatched_i,
+    input  nvp_resume_t                                     disp_resume_i,
+    input  nvp_clear_t      [NVP_CPORTS-1:0]                clear_i,
+    output nvp_horizon_t                                    horizon_o,
+    output nvp_commit_t                                     commit_o,
+    output nvp_squash_t                                     squash_o,
+    input  logic            [NVP_WINDOW-1:0][NVP_GROUP_W:0] issue_next_i,
+    input  logic            [   NVP_FUS-1:0]                req_started_i,
+    input  nvp_tag_t        [   NVP_FUS-1:0]                req_tag_i,
+    input  logic            [           1:0]                elem_read_i,
+    input  nvp_tag_t        [           1:0]                elem_tag_i,
+    input  logic            [           1:0][         31:0] elem_value_i,
+
+    // fetch position
+    input logic [   NVP_CMDQ_W-1:0] fifo_slot_i,
+    input logic                     from_buffer_i,
+    input logic [NVP_LOOPBUF_W-1:0] buffer_pos_i,
+
+    // to fetch and issue
+    output logic               freeze_o,
+    output logic               hold_o,
+    output logic               resume_o,
+    output nvp_resume_t        resume_ctx_o,
+    output logic               resume_scalar_valid_o,
+    output logic        [31:0] resume_scalar_o,
+    output logic               abort_o,
+    output logic               cmd_hold_o,
 
     // host control
     input  logic        irq_req_i,
     input  logic        halt_req_i,
     input  logic        resume_req_i,
     input  logic        abort_req_i,
+    input  logic        quiescent_i,
     output logic        trapped_o,
     output logic        halted_o,
     output logic        trap_event_o,
@@ -29,35 +53,74 @@ module nvp_trap
     output logic [31:0] trap_scalar_o,
     output logic        busy_o
 );
-  // Trap taking, resume, interrupts and debug halt are not built in this
-  // release. A faulting group stays at the horizon and the unit stops there.
+
+  nvp_tag_t head;
+  nvp_tag_t tail;
+  logic window_busy;
+  logic entry_busy;
+
   nvp_trap_commit #(
       .Groups(Groups)
   ) u_commit (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .dispatched_i(dispatched_i),
-      .clear_i     (clear_i),
-      .horizon_o   (horizon_o),
-      .commit_o    (commit_o),
-      .busy_o      (busy_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .dispatched_i (dispatched_i),
+      .disp_resume_i(disp_resume_i),
+      .clear_i      (clear_i),
+      .squash_i     (squash_o),
+      .horizon_o    (horizon_o),
+      .commit_o     (commit_o),
+      .head_o       (head),
+      .tail_o       (tail),
+      .busy_o       (window_busy)
   );
 
-  assign squash_o = '0;
-  assign trapped_o = 1'b0;
-  assign halted_o = 1'b0;
-  assign trap_event_o = 1'b0;
-  assign halt_event_o = 1'b0;
-  assign trap_cause_o = '0;
-  assign trap_pos_o = '0;
-  assign trap_scalar_o = '0;
+  nvp_trap_ctrl u_ctrl (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .dispatched_i         (dispatched_i),
+      .disp_resume_i        (disp_resume_i),
+      .clear_i              (clear_i),
+      .horizon_i            (horizon_o),
+      .commit_i             (commit_o),
+      .head_i               (head),
+      .tail_i               (tail),
+      .issue_next_i         (issue_next_i),
+      .req_started_i        (req_started_i),
+      .req_tag_i            (req_tag_i),
+      .elem_read_i          (elem_read_i),
+      .elem_tag_i           (elem_tag_i),
+      .elem_value_i         (elem_value_i),
+      .fifo_slot_i          (fifo_slot_i),
+      .from_buffer_i        (from_buffer_i),
+      .buffer_pos_i         (buffer_pos_i),
+      .irq_req_i            (irq_req_i),
+      .halt_req_i           (halt_req_i),
+      .resume_req_i         (resume_req_i),
+      .abort_req_i          (abort_req_i),
+      .quiescent_i          (quiescent_i),
+      .squash_o             (squash_o),
+      .freeze_o             (freeze_o),
+      .hold_o               (hold_o),
+      .resume_o             (resume_o),
+      .resume_ctx_o         (resume_ctx_o),
+      .resume_scalar_valid_o(resume_scalar_valid_o),
+      .resume_scalar_o      (resume_scalar_o),
+      .abort_o              (abort_o),
+      .cmd_hold_o           (cmd_hold_o),
+      .trapped_o            (trapped_o),
+      .halted_o             (halted_o),
+      .trap_event_o         (trap_event_o),
+      .halt_event_o         (halt_event_o),
+      .trap_cause_o         (trap_cause_o),
+      .trap_pos_o           (trap_pos_o),
+      .trap_scalar_o        (trap_scalar_o),
+      .busy_o               (entry_busy)
+  );
 
-  // Host control requests are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_host_control;
-  assign unused_host_control = ^{irq_req_i, halt_req_i, resume_req_i, abort_req_i};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign busy_o = window_busy || entry_busy;
 
-  `NVP_ASSERT(SquashHeldLow, !squash_o.valid)
+  `NVP_ASSERT(TrappedOrHalted, !(trapped_o && halted_o))
+  `NVP_ASSERT(WindowEmptyWhenStopped, trapped_o || halted_o |-> !window_busy)
 
 endmodule

@@ -12,12 +12,18 @@ module nvp_trap_commit
     input logic rst_ni,
 
     input  nvp_dispatched_t                  dispatched_i,
-    // Cause, detail and lane feed the trap record, which is not built yet
     /* verilator lint_off UNUSEDSIGNAL */
+    // The suppress flags of a resume belong to the units
+    input  nvp_resume_t                      disp_resume_i,
+    // Cause, detail and lane go to the trap record in nvp_trap_ctrl
     input  nvp_clear_t      [NVP_CPORTS-1:0] clear_i,
+    // Only the tag of a squash matters, the trap point truncates the window
+    input  nvp_squash_t                      squash_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output nvp_horizon_t                     horizon_o,
     output nvp_commit_t                      commit_o,
+    output nvp_tag_t                         head_o,
+    output nvp_tag_t                         tail_o,
     output logic                             busy_o
 );
 
@@ -45,6 +51,8 @@ module nvp_trap_commit
   assign occupancy = tail_q - head_q;
   assign head_slot = head_q[SlotW-1:0];
   assign busy_o = occupancy != '0;
+  assign head_o = head_q;
+  assign tail_o = tail_q;
 
   for (genvar j = 0; j < Slots; j++) begin : g_slot
     assign live[j] = {1'b0, slot_t'(slot_t'(j) - head_slot)} < occupancy;
@@ -76,16 +84,32 @@ module nvp_trap_commit
 
   // Instructions that cannot trap enter fully cleared. The others start with
   // only the groups they do not have.
+  // A resumed instruction starts at the group of its resume element, and the
+  // groups below it count as cleared.
+  logic [NVP_GROUP_W-1:0] start_group;
+
+  assign start_group = disp_resume_i.resumed ? disp_resume_i.elem[NVP_ELEM_W-1:NVP_LANE_W] : '0;
+
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
-      dispatch_mask[g] = !dispatched_i.may_trap || (NVP_GROUP_W + 1)'(g) >= dispatched_i.groups;
+      dispatch_mask[g] = !dispatched_i.may_trap || (NVP_GROUP_W + 1)'(g) >= dispatched_i.groups ||
+          NVP_GROUP_W'(g) < start_group;
     end
+  end
+
+  // Clears of squashed groups that were already on their way are ignored
+  logic [NVP_CPORTS-1:0] clear_live;
+
+  for (genvar p = 0; p < NVP_CPORTS; p++) begin : g_clear_live
+    nvp_tag_t clear_age;
+    assign clear_age = clear_i[p].tag - head_q;
+    assign clear_live[p] = {1'b0, clear_age} < {1'b0, occupancy};
   end
 
   always_comb begin
     cleared_d = cleared_q;
     for (int p = 0; p < NVP_CPORTS; p++) begin
-      if (clear_i[p].valid && !clear_i[p].fault) begin
+      if (clear_i[p].valid && !clear_i[p].fault && clear_live[p]) begin
         cleared_d[clear_i[p].tag[SlotW-1:0]][clear_i[p].group[GroupW-1:0]] = 1'b1;
       end
     end
@@ -101,7 +125,7 @@ module nvp_trap_commit
       cleared_q <= '1;
     end else begin
       head_q <= head_q + nvp_tag_t'(commit);
-      tail_q <= tail_q + nvp_tag_t'(dispatched_i.valid);
+      tail_q <= squash_i.valid ? squash_i.tag : tail_q + nvp_tag_t'(dispatched_i.valid);
       cleared_q <= cleared_d;
     end
   end
@@ -121,13 +145,12 @@ module nvp_trap_commit
   `NVP_ASSERT(HorizonNotFull, horizon_o.valid |-> !(&horizon_o.cleared))
 
   for (genvar p = 0; p < NVP_CPORTS; p++) begin : g_clear_check
-    nvp_tag_t distance;
-    assign distance = clear_i[p].tag - head_q;
-    `NVP_ASSERT(ClearLiveTag, clear_i[p].valid |-> distance < nvp_tag_t'(occupancy))
-    `NVP_ASSERT(
-        ClearOnce,
-        clear_i[p].valid |-> !cleared_q[clear_i[p].tag[SlotW-1:0]][clear_i[p].group[GroupW-1:0]])
+    `NVP_ASSERT(ClearOnce,
+                clear_i[p].valid && clear_live[p] |->
+        !cleared_q[clear_i[p].tag[SlotW-1:0]][clear_i[p].group[GroupW-1:0]])
   end
+  `NVP_ASSERT(SquashInWindow, squash_i.valid |-> {1'b0, squash_i.tag - head_q} <= {1'b0, occupancy})
+  `NVP_ASSERT(NoDispatchOnSquash, squash_i.valid |-> !dispatched_i.valid)
 
   `NVP_ASSERT(ClearPortsDiffer, clear_i[0].valid && clear_i[1].valid |-> !same_clear)
 

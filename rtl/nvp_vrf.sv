@@ -20,13 +20,15 @@ module nvp_vrf
     /* verilator lint_on SYNCASYNCNET */
 
     // read side
-    input  nvp_rdreq_t [NVP_FUS-1:0]                        rdreq_i,
-    output logic       [NVP_FUS-1:0]                        rd_issued_o,
-    output logic       [NVP_FUS-1:0]                        opnd_valid_o,
-    output nvp_group_t [NVP_FUS-1:0]                        opnd_grp_o,
-    output logic       [NVP_FUS-1:0][ 2:0][Lanes-1:0][31:0] opnd_data_o,
-    output logic       [NVP_FUS-1:0][31:0]                  opnd_elem_o,
-    input  logic       [NVP_FUS-1:0]                        opnd_ready_i,
+    input  nvp_rdreq_t  [NVP_FUS-1:0]                        rdreq_i,
+    output logic        [NVP_FUS-1:0]                        rd_issued_o,
+    output logic        [NVP_FUS-1:0]                        rd_started_o,
+    input  nvp_squash_t                                      squash_i,
+    output logic        [NVP_FUS-1:0]                        opnd_valid_o,
+    output nvp_group_t  [NVP_FUS-1:0]                        opnd_grp_o,
+    output logic        [NVP_FUS-1:0][ 2:0][Lanes-1:0][31:0] opnd_data_o,
+    output logic        [NVP_FUS-1:0][31:0]                  opnd_elem_o,
+    input  logic        [NVP_FUS-1:0]                        opnd_ready_i,
 
     // write side
     input  nvp_wrreq_t  [NVP_WPORTS-1:0]                  wrreq_i,
@@ -70,6 +72,7 @@ module nvp_vrf
       .space_i  (space),
       .issued_o (rd_issued_o),
       .start_o  (start),
+      .started_o(rd_started_o),
       .grant_o  (grant),
       .bank_o   (grant_bank),
       .rd_en_o  (rd_en),
@@ -89,6 +92,7 @@ module nvp_vrf
         .grant_i     (grant[f]),
         .bank_i      (grant_bank[f]),
         .issued_i    (rd_issued_o[f]),
+        .squash_i    (squash_i),
         .space_o     (space[f]),
         .bank_data_i (rd_data),
         .opnd_valid_o(opnd_valid_o[f]),
@@ -146,10 +150,14 @@ module nvp_vrf
   end
 
   for (genvar f = 0; f < NVP_FUS; f++) begin : g_unit_check
+    // A request may be withdrawn before its first grant, when a trap entry
+    // stops issue, but not after it.
     `NVP_ASSERT(RequestStable,
-                rdreq_i[f].valid && !rd_issued_o[f] |=> rdreq_i[f].valid && $stable(rdreq_i[f]))
+                rdreq_i[f].valid && !rd_issued_o[f] && (|grant[f]) |=> rdreq_i[f].valid && $stable(
+                    rdreq_i[f]
+                ))
     `NVP_ASSERT(OutputStable,
-                opnd_valid_o[f] && !opnd_ready_i[f] |=> opnd_valid_o[f] && $stable(
+                opnd_valid_o[f] && !opnd_ready_i[f] && !squash_i.valid |=> opnd_valid_o[f] && $stable(
                     opnd_grp_o[f]
                 ) && $stable(
                     opnd_data_o[f]

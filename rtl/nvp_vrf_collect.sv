@@ -16,13 +16,14 @@ module nvp_vrf_collect
     input logic rst_ni,
 
     // request side
-    input  nvp_group_t                             grp_i,
-    input  logic       [NVP_LANE_W-1:0]            elem_lane_i,
-    input  logic                                   start_i,
-    input  logic       [     Opnds-1:0]            grant_i,
-    input  logic       [     Opnds-1:0][BankW-1:0] bank_i,
-    input  logic                                   issued_i,
-    output logic                                   space_o,
+    input  nvp_group_t                              grp_i,
+    input  logic        [NVP_LANE_W-1:0]            elem_lane_i,
+    input  logic                                    start_i,
+    input  logic        [     Opnds-1:0]            grant_i,
+    input  logic        [     Opnds-1:0][BankW-1:0] bank_i,
+    input  logic                                    issued_i,
+    output logic                                    space_o,
+    input  nvp_squash_t                             squash_i,
 
     input logic [NVP_BANKS-1:0][Lanes-1:0][31:0] bank_data_i,
 
@@ -57,14 +58,18 @@ module nvp_vrf_collect
   logic [Depth-1:0][31:0] elem_q;
 
   logic pop;
+  logic drop;
+  logic [Depth-1:0] killed_q;
   logic [31:0] elem_data;
 
   // Entry bookkeeping
   // A pop frees its entry at the clock edge, and read data granted in this
   // cycle lands only after that edge, so the popped entry counts as free now.
   // This puts opnd_ready_i on the path to the grant.
+  // Squashed entries stay in order behind the kept ones and leave unseen
   assign pop = opnd_valid_o && opnd_ready_i;
-  assign space_o = (count_q < count_t'(Depth)) || pop;
+  assign drop = full_q[head_q] && killed_q[head_q];
+  assign space_o = (count_q < count_t'(Depth)) || pop || drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,14 +83,23 @@ module nvp_vrf_collect
       land_lane_q <= '0;
       seal_q <= 1'b0;
       seal_entry_q <= '0;
+      killed_q <= '0;
     end else begin
-      count_q <= count_q + count_t'(start_i) - count_t'(pop);
+      count_q <= count_q + count_t'(start_i) - count_t'(pop || drop);
       if (issued_i) begin
         fill_q <= fill_q + 1'b1;
+        killed_q[fill_q] <= 1'b0;
       end
-      if (pop) begin
+      if (pop || drop) begin
         head_q <= head_q + 1'b1;
         full_q[head_q] <= 1'b0;
+      end
+      if (squash_i.valid) begin
+        for (int e = 0; e < Depth; e++) begin
+          if (nvp_squash_mask(squash_i, grp_q[e].tag, grp_q[e].group, grp_q[e].mask) == '0) begin
+            killed_q[e] <= 1'b1;
+          end
+        end
       end
 
       land_q <= grant_i;
@@ -115,6 +129,11 @@ module nvp_vrf_collect
     if (issued_i) begin
       grp_q[fill_q] <= grp_i;
     end
+    if (squash_i.valid) begin
+      for (int e = 0; e < Depth; e++) begin
+        grp_q[e].mask <= nvp_squash_mask(squash_i, grp_q[e].tag, grp_q[e].group, grp_q[e].mask);
+      end
+    end
     for (int k = 0; k < Elem; k++) begin
       if (land_q[k]) begin
         data_q[land_entry_q][k] <= bank_data_i[land_bank_q[k]];
@@ -125,7 +144,7 @@ module nvp_vrf_collect
     end
   end
 
-  assign opnd_valid_o = full_q[head_q];
+  assign opnd_valid_o = full_q[head_q] && !killed_q[head_q];
   assign opnd_grp_o   = grp_q[head_q];
   assign opnd_data_o  = data_q[head_q];
   assign opnd_elem_o  = elem_q[head_q];
@@ -135,8 +154,10 @@ module nvp_vrf_collect
   `NVP_ASSERT(CountRange, count_q <= count_t'(Depth))
   `NVP_ASSERT(LandOpenEntry, !(|land_q) || !full_q[land_entry_q])
   `NVP_ASSERT(SealOpenEntry, !seal_q || !full_q[seal_entry_q])
-  `NVP_ASSERT(OutputStable, opnd_valid_o && !opnd_ready_i |=> opnd_valid_o && $stable(opnd_grp_o)
-                            && $stable(opnd_data_o) && $stable(opnd_elem_o))
+  `NVP_ASSERT(NoIssueOnSquash, !(squash_i.valid && (issued_i || start_i)))
+  `NVP_ASSERT(OutputStable,
+              opnd_valid_o && !opnd_ready_i && !squash_i.valid |=> opnd_valid_o && $stable
+              (opnd_grp_o) && $stable(opnd_data_o) && $stable(opnd_elem_o))
   `NVP_ASSERT_KNOWN(ValidKnown, opnd_valid_o)
   `NVP_COVER(FullAndWaiting, (count_q == count_t'(Depth)) && !opnd_ready_i)
 

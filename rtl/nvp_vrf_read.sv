@@ -22,6 +22,7 @@ module nvp_vrf_read
     input  logic       [NVP_FUS-1:0] space_i,
     output logic       [NVP_FUS-1:0] issued_o,
     output logic       [NVP_FUS-1:0] start_o,
+    output logic       [NVP_FUS-1:0] started_o,
 
     output logic [NVP_FUS-1:0][Opnds-1:0]            grant_o,
     output logic [NVP_FUS-1:0][Opnds-1:0][BankW-1:0] bank_o,
@@ -134,6 +135,10 @@ module nvp_vrf_read
       issued_o[f] = eligible[f] && ((need[f] & ~grant_o[f]) == '0);
       start_o[f]  = (issued_o[f] || (|grant_o[f])) && !(|done_q[f]);
     end
+  end
+
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_started
+    assign started_o[f] = |done_q[f];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

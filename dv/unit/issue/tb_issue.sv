@@ -97,11 +97,32 @@ module tb_issue;
   nvp_done_t [NVP_DPORTS-1:0] done;
   nvp_commit_t commit;
   logic lsu_quiet;
-  logic squash;
+  logic resume;
+  logic [NVP_WINDOW-1:0][NVP_GROUP_W:0] issue_next;
   logic issue_busy;
   nvp_clear_t [NVP_CPORTS-1:0] clear;
   nvp_horizon_t horizon;
-  logic trap_squash;
+  nvp_squash_t trap_squash;
+  logic trap_freeze;
+  logic trap_hold;
+  logic trap_resume;
+  nvp_resume_t trap_resume_ctx;
+  logic trap_scalar_valid;
+  logic [31:0] trap_resume_scalar;
+  logic trap_abort;
+  logic trap_cmd_hold;
+  nvp_tag_t [NVP_FUS-1:0] req_tag;
+  nvp_clear_t [NVP_CPORTS-1:0] trap_clear;
+
+  // A fault report here only delays the clear of its group. The trap
+  // controller would take it as a trap, so it does not see it.
+  for (genvar p = 0; p < NVP_CPORTS; p++) begin : g_trap_clear
+    assign trap_clear[p] = clear[p].fault ? '0 : clear[p];
+  end
+
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_req_tag
+    assign req_tag[f] = rdreq[f].grp.tag;
+  end
   logic trapped;
   logic halted;
   logic trap_event;
@@ -128,7 +149,12 @@ module tb_issue;
     .done_i       (done),
     .commit_i     (commit),
     .lsu_quiet_i  (lsu_quiet),
-    .squash_i     (squash),
+    .freeze_i     (1'b0),
+    .hold_i       (1'b0),
+    .squash_i     ('0),
+    .resume_i     (resume),
+    .rd_started_i ('0),
+    .next_o       (issue_next),
     .busy_o       (issue_busy)
   );
 
@@ -136,10 +162,29 @@ module tb_issue;
     .clk_i         (clk),
     .rst_ni        (rst_n),
     .dispatched_i  (dispatched),
-    .clear_i       (clear),
+    .disp_resume_i (disp.resume),
+    .clear_i       (trap_clear),
     .horizon_o     (horizon),
     .commit_o      (commit),
     .squash_o      (trap_squash),
+    .issue_next_i  (issue_next),
+    .req_started_i ('0),
+    .req_tag_i     (req_tag),
+    .elem_read_i   ('0),
+    .elem_tag_i    ('0),
+    .elem_value_i  ('0),
+    .fifo_slot_i   ('0),
+    .from_buffer_i (1'b0),
+    .buffer_pos_i  ('0),
+    .freeze_o      (trap_freeze),
+    .hold_o        (trap_hold),
+    .resume_o      (trap_resume),
+    .resume_ctx_o  (trap_resume_ctx),
+    .resume_scalar_valid_o(trap_scalar_valid),
+    .resume_scalar_o(trap_resume_scalar),
+    .abort_o       (trap_abort),
+    .cmd_hold_o    (trap_cmd_hold),
+    .quiescent_i   (1'b0),
     .irq_req_i     (1'b0),
     .halt_req_i    (1'b0),
     .resume_req_i  (1'b0),
@@ -512,7 +557,8 @@ module tb_issue;
       end else if (commit.valid !== 1'b0) begin
         fail("unexpected commit");
       end
-      if ({trapped, halted, trap_event, halt_event, trap_squash} !== '0 ||
+      if ({trapped, halted, trap_event, halt_event, trap_squash.valid, trap_freeze, trap_resume,
+           trap_abort} !== '0 ||
           {trap_cause, trap_pos, trap_scalar} !== '0) begin
         fail("trap outputs not held low");
       end
@@ -851,7 +897,7 @@ module tb_issue;
     done <= '0;
     clear <= '0;
     lsu_quiet <= 1'b1;
-    squash <= 1'b0;
+    resume <= 1'b0;
   endtask
 
   function automatic bit drained();
@@ -920,7 +966,7 @@ module tb_issue;
              c.instructions, groups_issued, cycle - start, errors);
   endtask
 
-  // Squash empties the window and sets every ready bit
+  // Resume empties the window and sets every ready bit
   task automatic run_squash();
     nvp_dispatch_t d;
     nvp_tag_t next_tag;
@@ -966,13 +1012,13 @@ module tb_issue;
     if (rdreq[NVP_FU_MAC].valid) fail("MAC issued ahead of its producer");
     if (!issue_busy) fail("window empty before the squash");
 
-    squash <= 1'b1;
+    resume <= 1'b1;
     disp <= d;
     disp_valid <= 1'b1;
     @(posedge clk);
     cycle++;
     if (disp_ready) fail("dispatch taken during squash");
-    squash <= 1'b0;
+    resume <= 1'b0;
     @(posedge clk);
     cycle++;
     if (issue_busy) fail("window not empty after the squash");

@@ -53,6 +53,12 @@ module tb_loop;
 
   always #5 clk_i = ~clk_i;
 
+  // The loop unit restarts from the committed state on any squash
+  nvp_squash_t squash;
+  logic trap_from_buffer;
+  logic [NVP_LOOPBUF_W-1:0] trap_pos;
+  assign squash = '{valid: squash_i, tag: '0, group: '0, keep: '0};
+
   nvp_loop dut (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
@@ -70,7 +76,13 @@ module tb_loop;
     .disp_o             (disp_o),
     .disp_ready_i       (disp_ready_i),
     .commit_i           (commit_i),
-    .squash_i           (squash_i),
+    .squash_i           (squash),
+    .freeze_i           (1'b0),
+    .resume_i           (1'b0),
+    .resume_ctx_i       ('0),
+    .resume_scalar_valid_i(1'b0),
+    .resume_scalar_i    ('0),
+    .abort_i            (1'b0),
     .mode_wr_valid_i    (mode_wr_valid_i),
     .mode_wr_i          (mode_wr_i),
     .mode_o             (mode_o),
@@ -78,6 +90,8 @@ module tb_loop;
     .fill_o             (fill_o),
     .filling_o          (filling_o),
     .areg_o             (areg_o),
+    .trap_from_buffer_o (trap_from_buffer),
+    .trap_pos_o         (trap_pos),
     .busy_o             (busy_o)
   );
 

@@ -52,7 +52,7 @@ module tb_lsu;
       .opnd_ready_o(opnd_ready),
       .clear_o     (clear),
       .horizon_i   (horizon),
-      .squash_i    (1'b0),
+      .squash_i    ('0),
       .prot_i      (prot),
       .watch_i     (watch),
       .wrreq_o     (wrreq),
@@ -869,6 +869,9 @@ module tb_lsu;
           end
           if (clear.fault) begin
             fault_seen = 1'b1;
+            // The lanes below the failing one move on and wait for the trap,
+            // which this testbench never takes, so they stay in the unit.
+            if (clear.lane != 0) stuck_groups++;
             if (expected.cause == NVP_CAUSE_WATCH) m.cov_watch++;
             else m.cov_detail[int'(expected.detail)]++;
             if (clear.lane != 0) m.cov_fault_lane++;

@@ -71,7 +71,7 @@ module tb_mac;
     .wr_data_o    (wr_data),
     .wr_gnt_i     (wr_gnt),
     .horizon_i    (horizon),
-    .squash_i     (1'b0),
+    .squash_i     ('0),
     .done_o       (done),
     .sat_set_o    (sat_set),
     .busy_o       (busy)

@@ -54,6 +54,8 @@ module tb_vrf;
       .rst_ni      (rst_ni),
       .rdreq_i     (rdreq_i),
       .rd_issued_o (rd_issued_o),
+      .rd_started_o(),
+      .squash_i    ('0),
       .opnd_valid_o(opnd_valid_o),
       .opnd_grp_o  (opnd_grp_o),
       .opnd_data_o (opnd_data_o),
