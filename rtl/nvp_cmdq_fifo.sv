@@ -88,7 +88,7 @@ module nvp_cmdq_fifo
   logic [PtrW:0] fetched;
   logic fetch_stalled;
   assign fetched = fetch_q - commit_q;
-  assign fetch_stalled = fetch_valid_o && !fetch_ready_i && !squash_i;
+  assign fetch_stalled = fetch_valid_o && !fetch_ready_i && !squash_i && !abort_i;
 `endif
 
   `NVP_ASSERT(FifoNoOverflow, !(push_i && full_o))

@@ -40,6 +40,7 @@ module nvp_issue
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                        resume_i,
     input  logic        [   NVP_FUS-1:0]                rd_started_i,
+    input  logic                                        lsu_space_i,
     output logic        [NVP_WINDOW-1:0][NVP_GROUP_W:0] next_o,
     output logic                                        busy_o
 );
@@ -238,7 +239,8 @@ module nvp_issue
     // A trap entry stops new requests, but one that already holds some of its
     // grants must finish, because the collector has opened an entry for it.
     assign stopped = squash_i.valid || dead ||
-        (((freeze_i && may_trap_q[slot]) || hold_i) && !rd_started_i[f]);
+        (((freeze_i && may_trap_q[slot]) || hold_i || (f == NVP_FU_LSU && !lsu_space_i)) &&
+         !rd_started_i[f]);
 
     // Rule 1 per group index, rules 2 and 3 through the ready bits
     assign blocked = |(older & pending[group]) || (elem_read && |(older & pending[elem_group]));

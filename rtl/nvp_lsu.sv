@@ -23,6 +23,10 @@ module nvp_lsu
     input  logic       [2:0][Lanes-1:0][31:0] opnd_data_i,
     output logic                              opnd_ready_o,
 
+    // issue credit: groups in the collector, and room for one more
+    input  logic [1:0] opnd_held_i,
+    output logic       issue_space_o,
+
     // checks and horizon
     output nvp_clear_t                          clear_o,
     input  nvp_horizon_t                        horizon_i,
@@ -62,13 +66,15 @@ module nvp_lsu
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Address generation
-  logic                                gen_valid;
-  nvp_lsu_info_t                       gen_info;
-  logic          [NVP_LANES-1:0][31:0] gen_addr;
-  logic          [NVP_LANES-1:0][31:0] gen_store_data;
-  logic                                gen_bound_fault;
-  logic                                gen_ready;
-  logic                                gen_empty;
+  logic                                      gen_valid;
+  nvp_lsu_info_t                             gen_info;
+  logic          [      NVP_LANES-1:0][31:0] gen_addr;
+  logic          [      NVP_LANES-1:0][31:0] gen_store_data;
+  logic                                      gen_bound_fault;
+  logic                                      gen_ready;
+  logic                                      gen_empty;
+  logic          [                1:0]       gen_held;
+  logic          [NVP_LSU_CHECKED_W:0]       chk_count;
 
   nvp_lsu_agen u_agen (
       .clk_i            (clk_i),
@@ -85,7 +91,8 @@ module nvp_lsu
       .out_bound_fault_o(gen_bound_fault),
       .out_ready_i      (gen_ready),
       .squash_i         (squash_i),
-      .empty_o          (gen_empty)
+      .empty_o          (gen_empty),
+      .held_o           (gen_held)
   );
 
   // Group checks
@@ -118,7 +125,8 @@ module nvp_lsu
       .out_store_data_o(chk_store_data),
       .out_low_o       (chk_low),
       .out_high_o      (chk_high),
-      .out_ready_i     (chk_leave)
+      .out_ready_i     (chk_leave),
+      .count_o         (chk_count)
   );
 
   // Queue entry of a checked group
@@ -260,6 +268,15 @@ module nvp_lsu
       .store_done_o(store_done_o),
       .empty_o     (done_empty)
   );
+
+  // Issue credit
+  // Every group issued to us has a place in the checked-group queue, counting
+  // the collector and the address stages, so the check stage never waits
+  // for older work to land and an issued group clears within a few cycles.
+  localparam int unsigned CreditW = NVP_LSU_CHECKED_W + 2;
+
+  assign issue_space_o = CreditW'(opnd_held_i) + CreditW'(gen_held) + CreditW'(chk_count) <
+      CreditW'(NVP_LSU_CHECKED_DEPTH);
 
   // Status
   assign quiet_o = gen_empty && !chk_valid && sbuf_empty && queues_empty && return_empty &&

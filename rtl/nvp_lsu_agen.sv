@@ -29,7 +29,8 @@ module nvp_lsu_agen
 
     input nvp_squash_t squash_i,
 
-    output logic empty_o
+    output logic       empty_o,
+    output logic [1:0] held_o
 );
 
   // Wide enough for an address plus eight times any stride, signed
@@ -235,6 +236,7 @@ module nvp_lsu_agen
   assign out_store_data_o = w_store_data_q;
   assign out_bound_fault_o = w_bound_fault_q;
   assign empty_o = !a_valid_q && !w_valid_q;
+  assign held_o = 2'(a_valid_q) + 2'(w_valid_q);
 
   // The checks sample rst_ni through disable iff, beside the asynchronous
   // resets of the flops, which is intended.

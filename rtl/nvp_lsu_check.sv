@@ -26,14 +26,15 @@ module nvp_lsu_check
     output nvp_clear_t                         clear_o,
     input  nvp_squash_t                        squash_i,
 
-    output logic                                              out_valid_o,
-    output nvp_lsu_info_t                                     out_info_o,
-    output logic          [NVP_LANES-1:0][NVP_TCM_BANK_W-1:0] out_bank_o,
-    output logic          [NVP_LANES-1:0][ NVP_TCM_ROW_W-1:0] out_row_o,
-    output logic          [NVP_LANES-1:0][              31:0] out_store_data_o,
-    output nvp_lsu_word_t                                     out_low_o,
-    output nvp_lsu_word_t                                     out_high_o,
-    input  logic                                              out_ready_i
+    output logic                                                    out_valid_o,
+    output nvp_lsu_info_t                                           out_info_o,
+    output logic          [      NVP_LANES-1:0][NVP_TCM_BANK_W-1:0] out_bank_o,
+    output logic          [      NVP_LANES-1:0][ NVP_TCM_ROW_W-1:0] out_row_o,
+    output logic          [      NVP_LANES-1:0][              31:0] out_store_data_o,
+    output nvp_lsu_word_t                                           out_low_o,
+    output nvp_lsu_word_t                                           out_high_o,
+    input  logic                                                    out_ready_i,
+    output logic          [NVP_LSU_CHECKED_W:0]                     count_o
 );
 
   localparam int unsigned LevelW = NVP_LANE_W;
@@ -137,18 +138,22 @@ module nvp_lsu_check
   nvp_tag_t drop_tag_q;
 
   logic [NVP_LANES-1:0] below_fail;
-  logic [NVP_LANES-1:0] out_keep;
+  logic push;
+  logic queue_full;
 
   assign below_fail = in_info_i.mask & ~({NVP_LANES{1'b1}} << fail_lane);
-  assign out_keep = nvp_squash_mask(squash_i, out_info_o.tag, out_info_o.group, out_info_o.mask);
-  assign in_ready_o = (!out_valid_o || out_ready_i) && !squash_i.valid;
+  assign in_ready_o = !queue_full && !squash_i.valid;
   assign in_fire = in_valid_i && in_ready_o;
   assign dropping = drop_q && (in_info_i.tag == drop_tag_q);
+  assign push = in_fire && !dropping && (!fault || below_fail != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_q <= 1'b0;
       drop_tag_q <= '0;
+    end else if (squash_i.valid) begin
+      // A faulting instruction is squashed, and its tag comes back on resume
+      drop_q <= 1'b0;
     end else if (in_fire && !dropping) begin
       drop_q <= fault;
       drop_tag_q <= in_info_i.tag;
@@ -170,39 +175,94 @@ module nvp_lsu_check
     end
   end
 
-  // Checked group
-  logic out_valid_q;
+  // Checked groups
+  // A checked group waits here for the bank queues or the store buffer. The
+  // LSU hands out issue credits for this queue, so the check stage itself
+  // never waits and an issued group clears within a fixed time.
+  localparam int unsigned Depth = NVP_LSU_CHECKED_DEPTH;
+  localparam int unsigned PtrW = $clog2(Depth);
+
+  typedef struct packed {
+    nvp_lsu_info_t info;
+    logic [NVP_LANES-1:0][NVP_TCM_BANK_W-1:0] bank;
+    logic [NVP_LANES-1:0][NVP_TCM_ROW_W-1:0] row;
+    logic [NVP_LANES-1:0][31:0] data;
+    nvp_lsu_word_t low;
+    nvp_lsu_word_t high;
+  } checked_t;
+
+  checked_t queue_q[Depth];
+  checked_t head;
+  logic [PtrW-1:0] head_q;
+  logic [PtrW-1:0] tail_q;
+  logic [PtrW:0] count_q;
+  logic pop;
+  logic [Depth-1:0][NVP_LANES-1:0] keep;
+  logic [Depth-1:0] survive;
+  logic [PtrW:0] survivors;
+
+  assign queue_full = count_q == (PtrW + 1)'(Depth);
+  assign head = queue_q[head_q];
+  assign pop = out_valid_o && out_ready_i;
+
+  // The squash keeps the older groups, which sit in order from the head
+  always_comb begin
+    survivors = '0;
+    for (int entry = 0; entry < Depth; entry++) begin
+      logic [PtrW-1:0] age;
+      age = PtrW'(entry) - head_q;
+      keep[entry] = nvp_squash_mask(squash_i, queue_q[entry].info.tag, queue_q[entry].info.group,
+                                    queue_q[entry].info.mask);
+      survive[entry] = ({1'b0, age} < count_q) && (keep[entry] != '0);
+      survivors = survivors + (PtrW + 1)'(survive[entry]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
     end else if (squash_i.valid) begin
-      out_valid_q <= out_valid_q && (out_keep != '0);
-    end else if (in_ready_o) begin
-      out_valid_q <= in_fire && !dropping && (!fault || below_fail != '0);
+      tail_q  <= head_q + PtrW'(survivors - (PtrW + 1)'(pop));
+      head_q  <= head_q + PtrW'(pop);
+      count_q <= survivors - (PtrW + 1)'(pop);
+    end else begin
+      head_q  <= head_q + PtrW'(pop);
+      tail_q  <= tail_q + PtrW'(push);
+      count_q <= count_q + (PtrW + 1)'(push) - (PtrW + 1)'(pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (squash_i.valid) begin
-      out_info_o.mask <= out_keep;
-    end
-    if (in_fire) begin
-      out_info_o <= in_info_i;
-      if (fault) begin
-        out_info_o.mask <= below_fail;
+      for (int entry = 0; entry < Depth; entry++) begin
+        queue_q[entry].info.mask <= keep[entry];
       end
-      out_store_data_o <= in_store_data_i;
-      out_low_o <= low_tree[LevelW][0];
-      out_high_o <= high_tree[LevelW][0];
+    end
+    if (push) begin
+      queue_q[tail_q].info <= in_info_i;
+      if (fault) begin
+        queue_q[tail_q].info.mask <= below_fail;
+      end
+      queue_q[tail_q].data <= in_store_data_i;
+      queue_q[tail_q].low  <= low_tree[LevelW][0];
+      queue_q[tail_q].high <= high_tree[LevelW][0];
       for (int lane = 0; lane < NVP_LANES; lane++) begin
-        out_bank_o[lane] <= in_addr_i[lane][NVP_TCM_BANK_W+1:2];
-        out_row_o[lane]  <= in_addr_i[lane][NVP_TCM_ADDR_W-1:NVP_TCM_BANK_W+2];
+        queue_q[tail_q].bank[lane] <= in_addr_i[lane][NVP_TCM_BANK_W+1:2];
+        queue_q[tail_q].row[lane]  <= in_addr_i[lane][NVP_TCM_ADDR_W-1:NVP_TCM_BANK_W+2];
       end
     end
   end
 
-  assign out_valid_o = out_valid_q;
+  assign out_valid_o = count_q != '0;
+  assign out_info_o = head.info;
+  assign out_bank_o = head.bank;
+  assign out_row_o = head.row;
+  assign out_store_data_o = head.data;
+  assign out_low_o = head.low;
+  assign out_high_o = head.high;
+  assign count_o = count_q;
 
   // The checks sample rst_ni through disable iff, beside the asynchronous
   // resets of the flops, which is intended.
@@ -212,6 +272,8 @@ module nvp_lsu_check
   `NVP_ASSERT(FaultHasCause, clear_o.valid && clear_o.fault |-> clear_o.cause != NVP_CAUSE_NONE)
   `NVP_ASSERT_KNOWN(ClearKnown, clear_o.valid)
   `NVP_ASSERT_KNOWN(ValidKnown, out_valid_o)
+  `NVP_ASSERT(NoPushWhenFull, push |-> !queue_full)
+  `NVP_ASSERT(NoPushOnSquash, squash_i.valid |-> !push)
   `NVP_COVER(ProtectionFault, clear_o.valid && clear_o.cause == NVP_CAUSE_PROT)
   `NVP_COVER(WatchpointHit, clear_o.valid && clear_o.cause == NVP_CAUSE_WATCH)
   `NVP_COVER(DroppedGroup, in_fire && dropping)

@@ -9,6 +9,8 @@ package nvp_lsu_pkg;
   localparam int unsigned NVP_LSU_RETURN_DEPTH = 8;
   localparam int unsigned NVP_LSU_SLOT_W = $clog2(NVP_LSU_RETURN_DEPTH);
   localparam int unsigned NVP_LSU_SBUF_DEPTH = 4;
+  localparam int unsigned NVP_LSU_CHECKED_DEPTH = 8;
+  localparam int unsigned NVP_LSU_CHECKED_W = $clog2(NVP_LSU_CHECKED_DEPTH);
   localparam int unsigned NVP_LSU_DONE_DEPTH = 4;
   localparam int unsigned NVP_LSU_WORD_W = NVP_TCM_ADDR_W - 2;
 

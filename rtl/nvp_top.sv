@@ -146,6 +146,8 @@ module nvp_top
   logic            [         NVP_FUS-1:0]                                     rd_started;
   nvp_tag_t        [         NVP_FUS-1:0]                                     req_tag;
   logic            [                 1:0]                                     elem_read;
+  logic            [         NVP_FUS-1:0][              1:0]                  opnd_held;
+  logic                                                                       lsu_space;
   nvp_tag_t        [                 1:0]                                     elem_tag;
   logic            [                 1:0][             31:0]                  elem_value;
   logic            [      NVP_CMDQ_W-1:0]                                     fifo_slot;
@@ -313,6 +315,7 @@ module nvp_top
       .squash_i    (squash),
       .resume_i    (resume),
       .rd_started_i(rd_started),
+      .lsu_space_i (lsu_space),
       .next_o      (issue_next),
       .busy_o      (issue_busy)
   );
@@ -332,6 +335,7 @@ module nvp_top
       .opnd_data_o (opnd_data),
       .opnd_elem_o (opnd_elem),
       .opnd_ready_i(opnd_ready),
+      .opnd_held_o (opnd_held),
       .wrreq_i     (wrreq),
       .wr_data_i   (wr_data),
       .wr_gnt_o    (wr_gnt),
@@ -361,31 +365,33 @@ module nvp_top
   nvp_lsu #(
       .Lanes(Lanes)
   ) u_lsu (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .opnd_valid_i(opnd_valid[NVP_FU_LSU]),
-      .opnd_grp_i  (opnd_grp[NVP_FU_LSU]),
-      .opnd_data_i (opnd_data[NVP_FU_LSU]),
-      .opnd_ready_o(opnd_ready[NVP_FU_LSU]),
-      .clear_o     (clear[NVP_CP_LSU]),
-      .horizon_i   (horizon),
-      .squash_i    (squash),
-      .prot_i      (prot),
-      .watch_i     (watch),
-      .wrreq_o     (wrreq[NVP_WP_LSU]),
-      .wr_data_o   (wr_data[NVP_WP_LSU]),
-      .wr_gnt_i    (wr_gnt[NVP_WP_LSU]),
-      .load_done_o (done[NVP_DP_LOAD]),
-      .store_done_o(done[NVP_DP_STORE]),
-      .tcm_req_o   (tcm_req),
-      .tcm_we_o    (tcm_we),
-      .tcm_row_o   (tcm_row),
-      .tcm_wdata_o (tcm_wdata),
-      .tcm_gnt_i   (tcm_gnt),
-      .tcm_rvalid_i(tcm_rvalid),
-      .tcm_rdata_i (tcm_rdata),
-      .quiet_o     (lsu_quiet),
-      .busy_o      (lsu_busy)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .opnd_valid_i (opnd_valid[NVP_FU_LSU]),
+      .opnd_grp_i   (opnd_grp[NVP_FU_LSU]),
+      .opnd_data_i  (opnd_data[NVP_FU_LSU]),
+      .opnd_ready_o (opnd_ready[NVP_FU_LSU]),
+      .opnd_held_i  (opnd_held[NVP_FU_LSU]),
+      .issue_space_o(lsu_space),
+      .clear_o      (clear[NVP_CP_LSU]),
+      .horizon_i    (horizon),
+      .squash_i     (squash),
+      .prot_i       (prot),
+      .watch_i      (watch),
+      .wrreq_o      (wrreq[NVP_WP_LSU]),
+      .wr_data_o    (wr_data[NVP_WP_LSU]),
+      .wr_gnt_i     (wr_gnt[NVP_WP_LSU]),
+      .load_done_o  (done[NVP_DP_LOAD]),
+      .store_done_o (done[NVP_DP_STORE]),
+      .tcm_req_o    (tcm_req),
+      .tcm_we_o     (tcm_we),
+      .tcm_row_o    (tcm_row),
+      .tcm_wdata_o  (tcm_wdata),
+      .tcm_gnt_i    (tcm_gnt),
+      .tcm_rvalid_i (tcm_rvalid),
+      .tcm_rdata_i  (tcm_rdata),
+      .quiet_o      (lsu_quiet),
+      .busy_o       (lsu_busy)
   );
 
   // binary32, rotator and permute units are not built yet

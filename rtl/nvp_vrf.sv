@@ -29,6 +29,7 @@ module nvp_vrf
     output logic        [NVP_FUS-1:0][ 2:0][Lanes-1:0][31:0] opnd_data_o,
     output logic        [NVP_FUS-1:0][31:0]                  opnd_elem_o,
     input  logic        [NVP_FUS-1:0]                        opnd_ready_i,
+    output logic        [NVP_FUS-1:0][ 1:0]                  opnd_held_o,
 
     // write side
     input  nvp_wrreq_t  [NVP_WPORTS-1:0]                  wrreq_i,
@@ -99,7 +100,8 @@ module nvp_vrf
         .opnd_grp_o  (opnd_grp_o[f]),
         .opnd_data_o (opnd_data_o[f]),
         .opnd_elem_o (opnd_elem_o[f]),
-        .opnd_ready_i(opnd_ready_i[f])
+        .opnd_ready_i(opnd_ready_i[f]),
+        .held_o      (opnd_held_o[f])
     );
   end
 

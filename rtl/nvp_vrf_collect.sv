@@ -32,7 +32,8 @@ module nvp_vrf_collect
     output nvp_group_t                         opnd_grp_o,
     output logic       [ 2:0][Lanes-1:0][31:0] opnd_data_o,
     output logic       [31:0]                  opnd_elem_o,
-    input  logic                               opnd_ready_i
+    input  logic                               opnd_ready_i,
+    output logic       [ 1:0]                  held_o
 );
 
   localparam int unsigned Depth = 2;
@@ -145,9 +146,10 @@ module nvp_vrf_collect
   end
 
   assign opnd_valid_o = full_q[head_q] && !killed_q[head_q];
-  assign opnd_grp_o   = grp_q[head_q];
-  assign opnd_data_o  = data_q[head_q];
-  assign opnd_elem_o  = elem_q[head_q];
+  assign held_o = 2'(count_q);
+  assign opnd_grp_o = grp_q[head_q];
+  assign opnd_data_o = data_q[head_q];
+  assign opnd_elem_o = elem_q[head_q];
 
   // Checks
   `NVP_ASSERT(NoOverflow, !start_i || space_o)

@@ -154,6 +154,7 @@ module tb_issue;
     .squash_i     ('0),
     .resume_i     (resume),
     .rd_started_i ('0),
+    .lsu_space_i  (1'b1),
     .next_o       (issue_next),
     .busy_o       (issue_busy)
   );

@@ -50,6 +50,8 @@ module tb_lsu;
       .opnd_grp_i  (opnd_grp),
       .opnd_data_i (opnd_data),
       .opnd_ready_o(opnd_ready),
+      .opnd_held_i (2'd0),
+      .issue_space_o(),
       .clear_o     (clear),
       .horizon_i   (horizon),
       .squash_i    ('0),

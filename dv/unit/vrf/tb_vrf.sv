@@ -61,6 +61,7 @@ module tb_vrf;
       .opnd_data_o (opnd_data_o),
       .opnd_elem_o (opnd_elem_o),
       .opnd_ready_i(opnd_ready_i),
+      .opnd_held_o (),
       .wrreq_i     (wrreq_i),
       .wr_data_i   (wr_data_i),
       .wr_gnt_o    (wr_gnt_o),
