@@ -429,11 +429,11 @@ module nvp_issue
 
     `NVP_ASSERT_KNOWN(RequestValidKnown, rdreq_o[f].valid)
     `NVP_ASSERT(IssueOnRequest, rd_issued_i[f] |-> rdreq_o[f].valid)
+    // A trap entry may withdraw a request that has no grant yet
     `NVP_ASSERT(RequestStable,
-                rdreq_o[f].valid && !rd_issued_i[f] && !squash_i.valid && !freeze_i && !hold_i
-                |=> $stable(
+                rdreq_o[f].valid && !rd_issued_i[f] && !squash_i.valid |=> $stable(
                     rdreq_o[f]
-                ))
+                ) || (!rd_started_i[f] && (squash_i.valid || freeze_i || hold_i || !lsu_space_i)))
     `NVP_ASSERT(StartedKept, rd_started_i[f] |-> rdreq_o[f].valid || squash_i.valid)
 
     // Rule 2, read straight from the request and the ready bits
