@@ -45,7 +45,7 @@ nvp_cordic   Four pipelined rotators (not built yet)
 nvp_perm     Slides, reductions, interleave, butterfly exchange (not built yet)
 nvp_lsu      Address generation, whole-group checks, bank queues, store buffer
 nvp_tcm      16 word-interleaved banks and the AXI slot
-nvp_trap     Clearance, horizon and commit; traps, interrupts and counters later
+nvp_trap     Clearance, horizon and commit, trap taking, resume, halt and abort
 ============ ===================================================================
 
 How an instruction flows

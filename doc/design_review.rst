@@ -20,27 +20,27 @@ test does not exist yet says so.
      - High
      - LOOP 3 {A B C D} then LOOP 8 {E F G H}: fetch fills E and F over the buffer while the first loop is still in its last iteration, so a trap at B resumes into F
      - A LOOP that opens a new outermost body waits until every buffer-fetched instruction has committed. The committed loop state includes the fill position. A squash rewinds the FIFO fetch pointer
-     - ``unit-loop`` (new outermost loop right after another, the same kernel twice); top-level directed programs ``loops_in_row_kernel_twice`` and ``kernel_twice`` without a trap. The trap case is not built yet
+     - ``unit-loop`` (new outermost loop right after another, the same kernel twice); top-level directed programs ``loops_in_row_kernel_twice`` and ``kernel_twice`` without a trap; ``unit-trap_top`` (a load faulting in the last pass of LOOP 3 with LOOP 8 behind it, resumed into the first body)
    * - R2
      - High
      - An enabled overflow at element 13 traps again on every resume
      - Resume suppresses a watchpoint or binary32 cause at the resumed element only, and only once it has trapped there (see 2-3)
-     - Not built yet (trap taking)
+     - ``unit-trap`` (random binary32 and watchpoint causes with resumes, each event trapping once, checked against the testbench's model). nvp_fma, which applies the suppression, is not built
    * - R3
      - High
      - An interrupt picks element 24 of a load whose group 2 faults at element 18
      - The interrupt point is fixed only once the issued groups have cleared, a fault among them wins, never below the resume element. An element operand is read with the first group issued
-     - Not built yet (trap taking)
+     - ``unit-trap`` (directed: interrupt after group 2 of a load faulting at element 18 issued; random trap points against the model)
    * - R4
      - High
      - A stride-16 store sends 32 words to one bank and an interrupt waits 46 cycles
-     - Entry does not wait for older work to land. STATUS.QUIESCENT shows when it has
-     - Not built yet (trap taking)
+     - Entry does not wait for older work to land. STATUS.QUIESCENT shows when it has. The LSU gives issue credits for a queue behind its check stage, so an issued group clears without waiting for older stores
+     - Assertion ``EntryBounded`` in every test; ``unit-trap_top`` (interrupt behind four 64-word stores to one bank)
    * - R5
      - High
      - A squashed load leaves its destination ready bits clear and waits on itself
      - Resume waits for QUIESCENT, sets every ready bit and empties the window
-     - Not built yet (trap taking)
+     - ``unit-trap`` (resume waits for quiescent); ``unit-trap_top`` (a load resumed after a fault completes and the store behind it runs)
    * - R6
      - High
      - The biquad budget left out the y readout and the state reloads
@@ -75,22 +75,22 @@ test does not exist yet says so.
      - Low
      - The write rule blocked the lanes below the trap element
      - Those lanes count as cleared when the trap is taken
-     - Not built yet (trap taking)
+     - ``unit-trap_top`` (elements 16 to 19 of a load faulting at 20 land and are not loaded again)
    * - 2-1
      - High
      - A resumed binary32 MAC re-reads its scalar from v3[2] after its own group 0 overwrote it
      - The element operand is saved in the trap record once read and used again on resume
-     - Not built yet (trap taking); rule in the specification, "Traps", and a planned case in the test plan
+     - ``unit-trap`` (saved operand in the record and kept through a second trap of the same instruction). The case in the test plan waits for nvp_fma
    * - 2-2
      - High
      - With VL 8, a horizon instruction that has issued all its groups gives an interrupt no trap point, so it waits for the loop to end
      - When the request is sampled, dispatch and group issue of uncleared instructions stop. A fully issued horizon instruction clears and the rule moves to the next
-     - Not built yet (interrupts); rule in the specification, "Traps", and a planned case in the test plan
+     - ``unit-trap`` (directed: two fully issued loads, the point moves to the next instruction; random points against the model). The binary32 case in the test plan waits for nvp_fma
    * - 2-3
      - High
      - A watchpoint and an interrupt at the same element either lose or repeat the watchpoint
      - Taken flags for watchpoint and binary32 with the saved element, set when the cause traps, cleared when the element completes
-     - Not built yet (trap taking); rule in the specification, "Traps", and a planned case in the test plan
+     - ``unit-trap`` (directed: protection, then the watchpoint at the same element once, then an interrupt at that element keeping the flag; random)
    * - 2-4
      - High
      - An undefined command inside a loop body is dropped, so the next command is pulled into the body and runs 100 times

@@ -90,8 +90,8 @@ Horizon and commit
 nvp_trap sets the cleared mask of a new tag to all ones unless ``may_trap`` is
 set, in which case only the bits at and above the group count are set. Each
 ``clear_i`` port sets one bit per cycle. A clear with ``fault`` set does not set
-the bit, so the instruction stays at the horizon, and because trap taking is
-not built in this release the program stops there.
+the bit, so the instruction stays at the horizon, where nvp_trap_ctrl takes the
+trap (see the trap document).
 
 The horizon (``horizon_o``) is the oldest live tag whose mask is not all ones,
 with that mask. ``horizon_o.valid`` is low when no live tag has a bit clear.
@@ -99,16 +99,16 @@ The oldest live tag commits when its mask is all ones, at most one per cycle,
 with a pulse on ``commit_o.valid``. A dispatch and a commit can take place in
 the same cycle. ``busy_o`` is high while any tag is live.
 
-Trap taking, resume, interrupts, debug halt, watchpoints and counters are not
-built. ``squash_o``, ``trapped_o``, ``halted_o``, the event outputs and the trap
-record outputs are held at 0, and the host control inputs are not used.
+Squash and resume
+-----------------
 
-Squash
-------
-
-``squash_i`` is held low by nvp_trap in this release. When it is high, nvp_issue
-empties the window and every unit queue at the end of the cycle and sets every
-ready bit, which is the resume behaviour. Tags continue from the last one
+During a trap entry ``freeze_i`` stops new requests of instructions that can
+trap and ``hold_i`` then stops every new request, while a request that already
+holds some grants (``rd_started_i``) may finish. A squash cuts the window back
+to the trapping instruction, and squashed slots left in the unit queues are
+popped without a request. ``resume_i`` empties the window and every unit queue
+and sets every ready bit. A resumed instruction starts at the group of its
+resume element with the lanes below it masked. Tags continue from the last one
 dispatched.
 
 Assertions

@@ -66,10 +66,23 @@ Priority Detail
 4        ``NVP_FAULT_CIRCULAR``
 ======== =========================
 
-A group with a fault moves no data. Trap taking is not built, so we also drop
-every later group of that instruction without a report, and the instruction
-stays at the horizon. Younger loads and stores are still checked and queued,
-but they can never write, so the unit fills up and stops there.
+A group with a fault moves on with only the lanes below the failing one. They
+wait behind the horizon and land once the trap has been taken. We drop every
+later group of that instruction without a report. The checked groups wait in
+a queue of eight in front of the bank queues and the store buffer, and the LSU
+gives nvp_issue a credit for it (``issue_space_o``): a group issues only while
+the groups in the collector, the address stages and this queue number fewer
+than eight. The check stage therefore never waits for older stores to land,
+and every issued group clears a few cycles after it issued, which keeps trap
+entry short.
+
+A squash holds the pipeline for one cycle and cuts the address and check
+stages, the checked-group queue, the store buffer and the return slots with
+``nvp_squash_mask``. A squashed load whose words are already in the bank queues
+still reads them, and its return slot then retires without a write. A resumed
+instruction starts at a later group, and the address stage finds its group
+base by stepping from X once per skipped group. A watchpoint hit at the resume
+element is dropped when ``disp.resume.suppress_watch`` is set.
 
 Bank queues
 -----------
@@ -195,6 +208,8 @@ group want the queues in the same cycle.
 Limitations
 -----------
 
-- An instruction must start at group 0. Resuming a trapped instruction in the
-  middle would need the group base of a later group.
-- ``squash_i`` is not used, because trap taking is not built.
+- A resumed instruction spends one cycle in the address stage per group it
+  skips.
+- Squashed loads in the bank queues still take their TCM cycles.
+- The unit testbench never takes a trap. Squash and resume are covered by the
+  trap smoke test at the top level only.

@@ -173,8 +173,9 @@ Output           Behaviour
 
 Every accumulator update and register write of a group waits for
 ``nvp_may_write`` on its tag and group, checked once in front of AC. Because
-permission never goes away, RS does not check it again. ``squash_i`` is not
-used, as traps are not built.
+permission never goes away, RS does not check it again. In a squash cycle the
+stages up to M2 stand still and their groups are cut in place with
+``nvp_squash_mask``. AC and RS only hold groups that passed the horizon.
 
 Assertions
 ----------
@@ -261,8 +262,8 @@ queue of four entries, and removing the full check from the push trips
 Limitations
 -----------
 
-- An accumulator update ahead of the horizon cannot be seen at the ports
-  while traps are not built. Only the ``AccWriteAllowed`` assertion covers it.
+- The unit testbench never squashes. The squash is covered by the trap
+  smoke test at the top level only.
 - The ALU and the readout are built once for Q31 and twice for Q15 halves
   rather than shared, which costs area.
 - The M2 queue adds four entries of 125 bits to each lane, about 4,000 flops

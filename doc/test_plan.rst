@@ -41,6 +41,14 @@ random_1 to _6      Random legal programs with command and result backpressure
 reset_mid,          Reset alone in mid-traffic, then the program again
 reset_mid_fir
 reset_first         A transfer on each port in the first cycle after reset
+unit-trap           nvp_trap with the APB registers against a model of the trap
+                    rules: cause priority, the interrupt rule, taken flags, the
+                    saved operand, halt, abort, resume waiting for QUIESCENT,
+                    the entry bound, reset during an entry and a resume
+unit-trap_top       nvp_top: a protection fault and resume, an interrupt and a
+                    halt in a loop, a fault in the last pass of a loop, an
+                    interrupt behind slow stores and an abort, against
+                    hand-worked TCM contents and records
 model-test          The reference model against hand-worked values
 =================== ============================================================
 

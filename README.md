@@ -79,6 +79,10 @@ read_slang) are taken from the machine.
   group grain, age-ordered register file arbiters (nvp_issue, nvp_vrf).
 - Commit horizon and in-order commit, with every architectural write held
   behind the horizon (nvp_trap, commit side).
+- Precise traps on protection faults and watchpoints, host interrupts,
+  debug halt, resume with the saved element, taken flags and element operand,
+  and ABORT, with the squash at the trap point in every built unit (nvp_trap,
+  see `doc/trap.rst`).
 - Q31 and Q15-pair multiply-accumulate with 80-bit accumulators, fixed-point
   arithmetic, all four rounding modes and saturation (nvp_mac).
 - Unit-stride, strided, circular and indexed loads and stores with whole-group
@@ -103,9 +107,14 @@ not built yet.
 
 - nvp_fma, nvp_cordic and nvp_perm are not built. Their instructions decode,
   but dispatching one stops the unit.
-- Trap taking, resume, host interrupts (``irq_req_i`` is ignored), debug halt
-  and ABORT are not built. A protection fault or watchpoint hit stops the unit
-  at the faulting load or store instead of trapping.
+- The top-level harness and reference model do not take traps yet, so trap
+  points are only checked by the trap unit test (against its own model) and
+  by the top-level trap smoke test (`dv/unit/trap_top`, hand-worked values).
+- The binary32 cause, its suppression on resume and the saved element operand
+  of a binary32 instruction are built in nvp_trap and nvp_loop, but only
+  exercised through the trap unit test, because nvp_fma is not built.
+- Squashed loads already in the bank queues still read the TCM before the
+  unit becomes quiescent.
 - The AXI4 slave is not built. Its ready and valid outputs are held low, and
   the testbench loads and reads the TCM through the RAM models.
 - The utilization counters are not built and read as 0.
