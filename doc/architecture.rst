@@ -47,7 +47,7 @@ nvp_perm     Slides, reductions, interleave, butterfly exchange, moves, through
              a vector-wide staging buffer
 nvp_lsu      Address generation, whole-group checks, bank queues, store buffer
 nvp_tcm      16 word-interleaved banks and the AXI slot
-nvp_trap     Clearance, horizon and commit; traps, interrupts and counters later
+nvp_trap     Clearance, horizon and commit, trap taking, resume, halt and abort
 ============ ===================================================================
 
 How an instruction flows

@@ -23,10 +23,14 @@ module nvp_lsu
     input  logic       [2:0][Lanes-1:0][31:0] opnd_data_i,
     output logic                              opnd_ready_o,
 
+    // issue credit: groups in the collector, and room for one more
+    input  logic [1:0] opnd_held_i,
+    output logic       issue_space_o,
+
     // checks and horizon
     output nvp_clear_t                          clear_o,
     input  nvp_horizon_t                        horizon_i,
-    input  logic                                squash_i,
+    input  nvp_squash_t                         squash_i,
     input  nvp_prot_t    [NVP_PROT_REGIONS-1:0] prot_i,
     input  nvp_watch_t   [ NVP_WATCHPOINTS-1:0] watch_i,
 
@@ -55,21 +59,22 @@ module nvp_lsu
     $error("nvp_lsu: Lanes must equal NVP_LANES");
   end
 
-  // Traps are not built in this release, so squash_i stays low and is not
-  // looked at. The third operand is never read by loads or stores.
+  // The third operand is never read by loads or stores
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{squash_i, opnd_data_i[2]};
+  assign unused_inputs = ^opnd_data_i[2];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Address generation
-  logic                                gen_valid;
-  nvp_lsu_info_t                       gen_info;
-  logic          [NVP_LANES-1:0][31:0] gen_addr;
-  logic          [NVP_LANES-1:0][31:0] gen_store_data;
-  logic                                gen_bound_fault;
-  logic                                gen_ready;
-  logic                                gen_empty;
+  logic                                      gen_valid;
+  nvp_lsu_info_t                             gen_info;
+  logic          [      NVP_LANES-1:0][31:0] gen_addr;
+  logic          [      NVP_LANES-1:0][31:0] gen_store_data;
+  logic                                      gen_bound_fault;
+  logic                                      gen_ready;
+  logic                                      gen_empty;
+  logic          [                1:0]       gen_held;
+  logic          [NVP_LSU_CHECKED_W:0]       chk_count;
 
   nvp_lsu_agen u_agen (
       .clk_i            (clk_i),
@@ -85,7 +90,9 @@ module nvp_lsu
       .out_store_data_o (gen_store_data),
       .out_bound_fault_o(gen_bound_fault),
       .out_ready_i      (gen_ready),
-      .empty_o          (gen_empty)
+      .squash_i         (squash_i),
+      .empty_o          (gen_empty),
+      .held_o           (gen_held)
   );
 
   // Group checks
@@ -110,6 +117,7 @@ module nvp_lsu
       .prot_i          (prot_i),
       .watch_i         (watch_i),
       .clear_o         (clear_o),
+      .squash_i        (squash_i),
       .out_valid_o     (chk_valid),
       .out_info_o      (chk_info),
       .out_bank_o      (chk_bank),
@@ -117,7 +125,8 @@ module nvp_lsu
       .out_store_data_o(chk_store_data),
       .out_low_o       (chk_low),
       .out_high_o      (chk_high),
-      .out_ready_i     (chk_leave)
+      .out_ready_i     (chk_leave),
+      .count_o         (chk_count)
   );
 
   // Queue entry of a checked group
@@ -149,8 +158,8 @@ module nvp_lsu
 
   assign drain_go = head_ready && drain_fits;
   assign load_go = chk_valid && !chk_info.store && return_ready && !overlap && load_fits &&
-      !drain_go;
-  assign store_go = chk_valid && chk_info.store && sbuf_ready;
+      !drain_go && !squash_i.valid;
+  assign store_go = chk_valid && chk_info.store && sbuf_ready && !squash_i.valid;
   assign chk_leave = load_go || store_go;
 
   always_comb begin
@@ -195,6 +204,7 @@ module nvp_lsu
       .head_row_o  (head_row),
       .head_data_o (head_data),
       .drain_i     (drain_go),
+      .squash_i    (squash_i),
       .empty_o     (sbuf_empty)
   );
 
@@ -236,6 +246,7 @@ module nvp_lsu
       .ret_tag_i    (return_tag),
       .ret_data_i   (tcm_rdata_i),
       .horizon_i    (horizon_i),
+      .squash_i     (squash_i),
       .wrreq_o      (wrreq_o),
       .wr_data_o    (wr_data_o),
       .wr_gnt_i     (wr_gnt_i),
@@ -258,6 +269,15 @@ module nvp_lsu
       .empty_o     (done_empty)
   );
 
+  // Issue credit
+  // Every group issued to us has a place in the checked-group queue, counting
+  // the collector and the address stages, so the check stage never waits
+  // for older work to land and an issued group clears within a few cycles.
+  localparam int unsigned CreditW = NVP_LSU_CHECKED_W + 2;
+
+  assign issue_space_o = CreditW'(opnd_held_i) + CreditW'(gen_held) + CreditW'(chk_count) <
+      CreditW'(NVP_LSU_CHECKED_DEPTH);
+
   // Status
   assign quiet_o = gen_empty && !chk_valid && sbuf_empty && queues_empty && return_empty &&
       done_empty;
@@ -266,7 +286,8 @@ module nvp_lsu
   // Store buffer fields the drain does not need
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_head;
-  assign unused_head = ^{head_info.first, head_info.vd, head_info.store, head_info.group};
+  assign unused_head = ^{head_info.first, head_info.vd, head_info.store, head_info.group,
+                         head_info.nowatch};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The checks sample rst_ni through disable iff, beside the asynchronous

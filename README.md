@@ -79,14 +79,15 @@ read_slang) are taken from the machine.
   group grain, age-ordered register file arbiters (nvp_issue, nvp_vrf).
 - Commit horizon and in-order commit, with every architectural write held
   behind the horizon (nvp_trap, commit side).
+- Precise traps on protection faults and watchpoints, host interrupts,
+  debug halt, resume with the saved element, taken flags and element operand,
+  and ABORT, with the squash at the trap point in every built unit (nvp_trap,
+  see `doc/trap.rst`).
 - Q31 and Q15-pair multiply-accumulate with 80-bit accumulators, fixed-point
   arithmetic, all four rounding modes and saturation (nvp_mac).
 - Unit-stride, strided, circular and indexed loads and stores with whole-group
   checks, per-bank queues, store buffer and the 16-bank TCM with its AXI slot
   (nvp_lsu, nvp_tcm).
-- Slides with fill from a second vector, Q31 and Q15 reductions, complex
-  interleave, butterfly exchange at distances 1 to 32, moves, splat, element
-  insert and VMVS to the result port (nvp_perm).
 - A Q31 FIR with 256 taps on 64-sample blocks across 64 channels, bit-exact
   to the reference model.
 
@@ -95,23 +96,30 @@ read_slang) are taken from the machine.
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
-| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
-| Unit, top-level and model tests | 39 passed, 0 failed | all pass | `make test` |
-| Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
+| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,133 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
+| Unit, top-level and model tests | 41 passed, 0 failed | all pass | `make test` |
+| Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05), before trap taking was built; the 9 in files that trap taking changed were run again one by one and killed | every mutant killed, at most two waived | `make mutants` |
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed, or a feature that is
 not built yet.
 
-- nvp_fma and nvp_cordic are not built. Their instructions decode, but
-  dispatching one stops the unit.
-- Trap taking, resume, host interrupts (``irq_req_i`` is ignored), debug halt
-  and ABORT are not built. A protection fault or watchpoint hit stops the unit
-  at the faulting load or store instead of trapping.
+- nvp_fma, nvp_cordic and nvp_perm are not built. Their instructions decode,
+  but dispatching one stops the unit.
+- The top-level harness and reference model do not take traps yet, so trap
+  points are only checked by the trap unit test (against its own model) and
+  by the top-level trap smoke test (`dv/unit/trap_top`, hand-worked values).
+- The binary32 cause, its suppression on resume and the saved element operand
+  of a binary32 instruction are built in nvp_trap and nvp_loop, but only
+  exercised through the trap unit test, because nvp_fma is not built.
+- Squashed loads already in the bank queues still read the TCM before the
+  unit becomes quiescent.
 - The AXI4 slave is not built. Its ready and valid outputs are held low, and
   the testbench loads and reads the TCM through the RAM models.
 - The utilization counters are not built and read as 0.
+- VMVS takes a result slot that is never filled, because the permute unit is
+  not built.
 - The biquad kernel, the FFT and the mixed-format programs are not written,
   because their units are not built.
 - Mutant M05 (a loop bound in the scoreboard read one bit past the end of
