@@ -9,5 +9,10 @@ rtl/nvp_lsu_return.sv
 rtl/nvp_lsu_sbuf.sv
 rtl/nvp_lsu_store_done.sv
 rtl/nvp_lsu.sv
+rtl/nvp_tcm_pkg.sv
+rtl/nvp_tcm_axi_addr.sv
+rtl/nvp_tcm_axi_read.sv
+rtl/nvp_tcm_axi_write.sv
+rtl/nvp_tcm_axi.sv
 rtl/nvp_tcm.sv
 dv/unit/lsu/tb_lsu.sv

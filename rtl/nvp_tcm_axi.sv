@@ -1,0 +1,314 @@
+// AXI4 slave of the TCM
+//
+// The read and write sides each keep one burst and an eight-beat ring. One
+// cycle ahead of the AXI slot (phase 3) we plan the slot: the side that has
+// priority takes every waiting beat, the other side takes the longest run of
+// its waiting beats that needs none of those banks, and priority alternates
+// from slot to slot. The plan is registered, so in phase 0 the banks are
+// driven straight from flops, and read data is taken from the banks in phase 1.
+`include "nvp_assert.svh"
+
+module nvp_tcm_axi
+  import nvp_pkg::*;
+  import nvp_tcm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [1:0] phase_i,
+
+    // AXI4 slave
+    input  logic [  NVP_AXI_ID_W-1:0] s_axi_awid_i,
+    input  logic [NVP_AXI_ADDR_W-1:0] s_axi_awaddr_i,
+    input  logic [               7:0] s_axi_awlen_i,
+    input  logic [               2:0] s_axi_awsize_i,
+    input  logic [               1:0] s_axi_awburst_i,
+    input  logic                      s_axi_awlock_i,
+    input  logic [               3:0] s_axi_awcache_i,
+    input  logic [               2:0] s_axi_awprot_i,
+    input  logic [               3:0] s_axi_awqos_i,
+    input  logic                      s_axi_awvalid_i,
+    output logic                      s_axi_awready_o,
+    input  logic [NVP_AXI_DATA_W-1:0] s_axi_wdata_i,
+    input  logic [NVP_AXI_STRB_W-1:0] s_axi_wstrb_i,
+    input  logic                      s_axi_wlast_i,
+    input  logic                      s_axi_wvalid_i,
+    output logic                      s_axi_wready_o,
+    output logic [  NVP_AXI_ID_W-1:0] s_axi_bid_o,
+    output logic [               1:0] s_axi_bresp_o,
+    output logic                      s_axi_bvalid_o,
+    input  logic                      s_axi_bready_i,
+    input  logic [  NVP_AXI_ID_W-1:0] s_axi_arid_i,
+    input  logic [NVP_AXI_ADDR_W-1:0] s_axi_araddr_i,
+    input  logic [               7:0] s_axi_arlen_i,
+    input  logic [               2:0] s_axi_arsize_i,
+    input  logic [               1:0] s_axi_arburst_i,
+    input  logic                      s_axi_arlock_i,
+    input  logic [               3:0] s_axi_arcache_i,
+    input  logic [               2:0] s_axi_arprot_i,
+    input  logic [               3:0] s_axi_arqos_i,
+    input  logic                      s_axi_arvalid_i,
+    output logic                      s_axi_arready_o,
+    output logic [  NVP_AXI_ID_W-1:0] s_axi_rid_o,
+    output logic [NVP_AXI_DATA_W-1:0] s_axi_rdata_o,
+    output logic [               1:0] s_axi_rresp_o,
+    output logic                      s_axi_rlast_o,
+    output logic                      s_axi_rvalid_o,
+    input  logic                      s_axi_rready_i,
+
+    // banks in the AXI slot
+    output logic [NVP_TCM_BANKS-1:0]                    bank_en_o,
+    output logic [NVP_TCM_BANKS-1:0]                    bank_we_o,
+    output logic [NVP_TCM_BANKS-1:0][NVP_TCM_ROW_W-1:0] bank_row_o,
+    output logic [NVP_TCM_BANKS-1:0][             31:0] bank_wdata_o,
+    output logic [NVP_TCM_BANKS-1:0][             31:0] bank_wmask_o,
+    input  logic [NVP_TCM_BANKS-1:0][             31:0] bank_rdata_i
+);
+
+  localparam int unsigned Beats = NVP_AXI_BEATS;
+  localparam int unsigned Banks = NVP_TCM_BANKS;
+  localparam logic [1:0] PhaseSlot = 2'd0;
+  localparam logic [1:0] PhaseCapture = 2'd1;
+  localparam logic [1:0] PhasePlan = 2'd3;
+
+  logic plan;
+  logic slot;
+  logic capture;
+
+  assign plan = phase_i == PhasePlan;
+  assign slot = phase_i == PhaseSlot;
+  assign capture = phase_i == PhaseCapture;
+
+  // Cache, protection and QoS carry no meaning here, and an exclusive access
+  // is served as a normal one.
+  logic unused_attributes;
+  assign unused_attributes = ^{s_axi_awlock_i, s_axi_awcache_i, s_axi_awprot_i, s_axi_awqos_i,
+                               s_axi_arlock_i, s_axi_arcache_i, s_axi_arprot_i, s_axi_arqos_i};
+
+  nvp_axi_addr_t ar;
+  nvp_axi_addr_t aw;
+
+  assign ar = '{
+          id: s_axi_arid_i,
+          addr: s_axi_araddr_i,
+          len: s_axi_arlen_i,
+          size: s_axi_arsize_i,
+          burst: s_axi_arburst_i
+      };
+  assign aw = '{
+          id: s_axi_awid_i,
+          addr: s_axi_awaddr_i,
+          len: s_axi_awlen_i,
+          size: s_axi_awsize_i,
+          burst: s_axi_awburst_i
+      };
+
+  // Read and write sides
+  logic          [       Beats-1:0]                     read_valid;
+  nvp_axi_beat_t [       Beats-1:0]                     read_beat;
+  logic          [       Beats-1:0]                     write_valid;
+  nvp_axi_beat_t [       Beats-1:0]                     write_beat;
+  logic          [       Beats-1:0][NVP_AXI_DATA_W-1:0] write_data;
+  logic          [       Beats-1:0][NVP_AXI_STRB_W-1:0] write_strb;
+  logic          [NVP_AXI_BEAT_W:0]                     read_count;
+  logic          [NVP_AXI_BEAT_W:0]                     write_count;
+
+  nvp_tcm_axi_read u_read (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ar_i             (ar),
+      .arvalid_i        (s_axi_arvalid_i),
+      .arready_o        (s_axi_arready_o),
+      .rid_o            (s_axi_rid_o),
+      .rdata_o          (s_axi_rdata_o),
+      .rresp_o          (s_axi_rresp_o),
+      .rlast_o          (s_axi_rlast_o),
+      .rvalid_o         (s_axi_rvalid_o),
+      .rready_i         (s_axi_rready_i),
+      .candidate_valid_o(read_valid),
+      .candidate_o      (read_beat),
+      .plan_i           (plan),
+      .plan_count_i     (read_count),
+      .capture_i        (capture),
+      .bank_rdata_i     (bank_rdata_i)
+  );
+
+  nvp_tcm_axi_write u_write (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .aw_i             (aw),
+      .awvalid_i        (s_axi_awvalid_i),
+      .awready_o        (s_axi_awready_o),
+      .wdata_i          (s_axi_wdata_i),
+      .wstrb_i          (s_axi_wstrb_i),
+      .wlast_i          (s_axi_wlast_i),
+      .wvalid_i         (s_axi_wvalid_i),
+      .wready_o         (s_axi_wready_o),
+      .bid_o            (s_axi_bid_o),
+      .bresp_o          (s_axi_bresp_o),
+      .bvalid_o         (s_axi_bvalid_o),
+      .bready_i         (s_axi_bready_i),
+      .candidate_valid_o(write_valid),
+      .candidate_o      (write_beat),
+      .plan_i           (plan),
+      .plan_count_i     (write_count),
+      .slot_i           (slot),
+      .slot_data_o      (write_data),
+      .slot_strb_o      (write_strb)
+  );
+
+  // Slot plan
+  logic                                write_first_q;
+  logic [Beats-1:0][        Banks-1:0] read_banks;
+  logic [Beats-1:0][        Banks-1:0] write_banks;
+  logic [Beats-1:0][NVP_TCM_ROW_W-1:0] read_rows;
+  logic [Beats-1:0][NVP_TCM_ROW_W-1:0] write_rows;
+  logic [Banks-1:0]                    read_all;
+  logic [Banks-1:0]                    write_all;
+  logic [Beats-1:0]                    read_take;
+  logic [Beats-1:0]                    write_take;
+
+  always_comb begin
+    read_all  = '0;
+    write_all = '0;
+    for (int i = 0; i < Beats; i++) begin
+      read_banks[i]  = '0;
+      write_banks[i] = '0;
+      read_rows[i]   = read_beat[i].dword[NVP_AXI_DWORD_W-1-:NVP_TCM_ROW_W];
+      write_rows[i]  = write_beat[i].dword[NVP_AXI_DWORD_W-1-:NVP_TCM_ROW_W];
+      if (!read_beat[i].error) begin
+        read_banks[i] = nvp_axi_banks(read_beat[i].dword[NVP_TCM_BANK_W-2:0], read_beat[i].words);
+      end
+      if (!write_beat[i].error) begin
+        write_banks[i] =
+            nvp_axi_banks(write_beat[i].dword[NVP_TCM_BANK_W-2:0], write_beat[i].words);
+      end
+      if (read_valid[i]) read_all = read_all | read_banks[i];
+      if (write_valid[i]) write_all = write_all | write_banks[i];
+    end
+  end
+
+  // Reads of one side within a plan never need one bank at two rows, and
+  // several beats may share a read. Two write beats in one bank would need a
+  // byte merge, so the write run also stops at a bank it already uses (a
+  // narrow WRAP that comes back to a word it has not written yet).
+  always_comb begin
+    logic read_open;
+    logic write_open;
+    logic [Banks-1:0] write_used;
+    read_open   = 1'b1;
+    write_open  = 1'b1;
+    write_used  = '0;
+    read_count  = '0;
+    write_count = '0;
+    for (int i = 0; i < Beats; i++) begin
+      read_open = read_open && read_valid[i] &&
+                  (!write_first_q || (read_banks[i] & write_all) == '0);
+      write_open = write_open && write_valid[i] && (write_banks[i] & write_used) == '0 &&
+                   (write_first_q || (write_banks[i] & read_all) == '0);
+      if (write_open) write_used = write_used | write_banks[i];
+      read_take[i] = read_open;
+      write_take[i] = write_open;
+      read_count = read_count + (NVP_AXI_BEAT_W + 1)'(read_open);
+      write_count = write_count + (NVP_AXI_BEAT_W + 1)'(write_open);
+    end
+  end
+
+  // Bank settings for the slot
+  logic [Banks-1:0]                     read_en_d;
+  logic [Banks-1:0]                     write_en_d;
+  logic [Banks-1:0][ NVP_TCM_ROW_W-1:0] row_d;
+  logic [Banks-1:0][NVP_AXI_BEAT_W-1:0] source_d;
+  logic [Banks-1:0]                     read_en_q;
+  logic [Banks-1:0]                     write_en_q;
+  logic [Banks-1:0][ NVP_TCM_ROW_W-1:0] row_q;
+  logic [Banks-1:0][NVP_AXI_BEAT_W-1:0] source_q;
+
+  always_comb begin
+    read_en_d = '0;
+    write_en_d = '0;
+    row_d = '0;
+    source_d = '0;
+    for (int b = 0; b < Banks; b++) begin
+      for (int i = 0; i < Beats; i++) begin
+        if (read_take[i] && read_banks[i][b]) begin
+          read_en_d[b] = 1'b1;
+          row_d[b] = row_d[b] | read_rows[i];
+        end
+        if (write_take[i] && write_banks[i][b]) begin
+          write_en_d[b] = 1'b1;
+          row_d[b] = row_d[b] | write_rows[i];
+          source_d[b] = source_d[b] | NVP_AXI_BEAT_W'(i);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_first_q <= 1'b0;
+      read_en_q <= '0;
+      write_en_q <= '0;
+      row_q <= '0;
+      source_q <= '0;
+    end else if (plan) begin
+      write_first_q <= !write_first_q;
+      read_en_q <= read_en_d;
+      write_en_q <= write_en_d;
+      row_q <= row_d;
+      source_q <= source_d;
+    end
+  end
+
+  // Banks in phase 0. Planned write entries are listed oldest first from
+  // the ring head, in the same order as the candidates at the plan.
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    localparam int unsigned Half = b % 2;
+    logic [3:0] strobes;
+
+    assign strobes = write_strb[source_q[b]][4*Half+:4];
+    // No macro is enabled in reset. A simulation that starts in reset has no
+    // reset edge, so the plan flops keep random values until the first clock.
+    assign bank_en_o[b] = rst_ni && slot && (read_en_q[b] || write_en_q[b]);
+    assign bank_we_o[b] = write_en_q[b];
+    assign bank_row_o[b] = row_q[b];
+    assign bank_wdata_o[b] = write_data[source_q[b]][32*Half+:32];
+    for (genvar k = 0; k < 4; k++) begin : g_byte
+      assign bank_wmask_o[b][8*k+:8] = {8{strobes[k]}};
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic row_clash;
+
+  always_comb begin
+    row_clash = 1'b0;
+    for (int b = 0; b < Banks; b++) begin
+      logic writer;
+      writer = 1'b0;
+      for (int i = 0; i < Beats; i++) begin
+        if (write_take[i] && write_banks[i][b]) begin
+          row_clash = row_clash || writer;
+          writer = 1'b1;
+        end
+        if (read_take[i] && read_banks[i][b] && row_d[b] != read_rows[i]) begin
+          row_clash = 1'b1;
+        end
+        if (write_take[i] && write_banks[i][b] && row_d[b] != write_rows[i]) begin
+          row_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  `NVP_ASSERT(OneRowPerBank, plan |-> !row_clash)
+`endif
+  `NVP_ASSERT(BankReadOrWrite, (read_en_d & write_en_d) == '0)
+  `NVP_ASSERT(BankOnlyInSlot, bank_en_o != '0 |-> slot)
+  `NVP_ASSERT(ReadPriorityTakesAll, plan && !write_first_q |-> read_take == read_valid)
+  `NVP_COVER(BothInOneSlot, plan && read_count != '0 && write_count != '0)
+  `NVP_COVER(ReadCutShort, plan && write_first_q && read_take != read_valid)
+  `NVP_COVER(WriteCutShort, plan && !write_first_q && write_take != write_valid)
+  `NVP_COVER(WriteStopsAtOwnBank, plan && write_first_q && write_take != write_valid)
+
+endmodule
