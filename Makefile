@@ -101,7 +101,7 @@ test:
 	[ $$pass -gt 0 ] && [ $$fail -eq 0 ]
 
 # Mutants of the units whose own tests pass
-MUTANT_UNITS ?= cmdq loop issue trap vrf mac lsu tcm
+MUTANT_UNITS ?= cmdq loop issue trap vrf mac lsu tcm count
 mutants:
 	bash dv/mutants/run.sh $(MUTANT_UNITS)
 

@@ -39,6 +39,7 @@ rtl/nvp_tcm_axi_read.sv
 rtl/nvp_tcm_axi_write.sv
 rtl/nvp_tcm_axi.sv
 rtl/nvp_tcm.sv
+rtl/nvp_count.sv
 rtl/nvp_trap_commit.sv
 rtl/nvp_trap.sv
 rtl/nvp_top.sv

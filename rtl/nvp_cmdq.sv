@@ -80,7 +80,14 @@ module nvp_cmdq
 
     // checker configuration
     output nvp_prot_t  [NVP_PROT_REGIONS-1:0] prot_o,
-    output nvp_watch_t [ NVP_WATCHPOINTS-1:0] watch_o
+    output nvp_watch_t [ NVP_WATCHPOINTS-1:0] watch_o,
+
+    // utilization counters
+    input  logic [NVP_COUNTERS-1:0][NVP_COUNTER_W-1:0] count_i,
+    input  logic                                       count_frozen_i,
+    output logic                                       count_write_o,
+    output logic                                       count_clear_o,
+    output logic                                       count_freeze_o
 );
 
   // Command port
@@ -176,7 +183,12 @@ module nvp_cmdq
       .resume_req_o   (resume_req_o),
       .abort_req_o    (abort_req_o),
       .prot_o         (prot_o),
-      .watch_o        (watch_o)
+      .watch_o        (watch_o),
+      .count_i        (count_i),
+      .count_frozen_i (count_frozen_i),
+      .count_write_o  (count_write_o),
+      .count_clear_o  (count_clear_o),
+      .count_freeze_o (count_freeze_o)
   );
 
   // PPROT carries no meaning for this completer

@@ -60,7 +60,14 @@ module nvp_cmdq_regs
 
     // checker configuration
     output nvp_prot_t  [NVP_PROT_REGIONS-1:0] prot_o,
-    output nvp_watch_t [ NVP_WATCHPOINTS-1:0] watch_o
+    output nvp_watch_t [ NVP_WATCHPOINTS-1:0] watch_o,
+
+    // utilization counters
+    input  logic [NVP_COUNTERS-1:0][NVP_COUNTER_W-1:0] count_i,
+    input  logic                                       count_frozen_i,
+    output logic                                       count_write_o,
+    output logic                                       count_clear_o,
+    output logic                                       count_freeze_o
 );
 
   // FILL is placed after LOOP2, which ends at 0x060. The package offset of
@@ -187,6 +194,11 @@ module nvp_cmdq_regs
       if (offset == NVP_REG_AREG0 + 12'(AregStride * n + 8)) read_data = areg_i[n].length;
     end
 
+    for (int n = 0; n < NVP_COUNTERS; n++) begin
+      if (offset == NVP_REG_COUNT0 + 12'(4 * n)) read_data = count_i[n];
+    end
+    if (offset == NVP_REG_COUNT_CTRL) read_data[0] = count_frozen_i;
+
     if (prot_hit) begin
       unique case (block_word)
         WordBase:  read_data = prot_q[prot_index].base;
@@ -286,6 +298,29 @@ module nvp_cmdq_regs
       if (write_mode) mode_wr_q <= pwdata_i[$bits(nvp_mode_t)-1:0];
     end
   end
+
+  // Counter control pulse
+  logic count_write_q;
+  logic count_clear_q;
+  logic count_freeze_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_write_q  <= 1'b0;
+      count_clear_q  <= 1'b0;
+      count_freeze_q <= 1'b0;
+    end else begin
+      count_write_q <= write_ok && offset == NVP_REG_COUNT_CTRL;
+      if (write_ok && offset == NVP_REG_COUNT_CTRL) begin
+        count_clear_q  <= pwdata_i[1];
+        count_freeze_q <= pwdata_i[0];
+      end
+    end
+  end
+
+  assign count_write_o  = count_write_q;
+  assign count_clear_o  = count_clear_q;
+  assign count_freeze_o = count_freeze_q;
 
   // Protection regions and watchpoints
   always_ff @(posedge clk_i or negedge rst_ni) begin

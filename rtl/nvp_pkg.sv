@@ -473,6 +473,22 @@ package nvp_pkg;
   localparam logic [11:0] NVP_REG_PROT0 = 12'h200;
   localparam logic [11:0] NVP_REG_WATCH0 = 12'h240;
   localparam logic [11:0] NVP_REG_COUNT0 = 12'h280;
+  localparam logic [11:0] NVP_REG_COUNT_CTRL = 12'h2C0;
+
+  // Utilization counters, COUNTn in this order
+  localparam int unsigned NVP_COUNTER_W = 32;
+  localparam int unsigned NVP_CNT_CYCLES = 0;
+  localparam int unsigned NVP_CNT_MAC_Q31 = 1;
+  localparam int unsigned NVP_CNT_MAC_Q15 = 2;
+  localparam int unsigned NVP_CNT_FMA = 3;
+  localparam int unsigned NVP_CNT_ROT = 4;
+  localparam int unsigned NVP_CNT_PERM = 5;
+  localparam int unsigned NVP_CNT_LOAD = 6;
+  localparam int unsigned NVP_CNT_STORE = 7;
+  localparam int unsigned NVP_CNT_STALL_ISSUE = 8;
+  localparam int unsigned NVP_CNT_STALL_SYNC = 9;
+  localparam int unsigned NVP_CNT_STALL_RESULT = 10;
+  localparam int unsigned NVP_COUNTERS = 11;
 
   localparam logic [15:0] NVP_ID_MAGIC = 16'h4E56;
   localparam logic [3:0] NVP_ID_VERSION = 4'd1;

@@ -172,6 +172,13 @@ module nvp_top
   logic            [   NVP_TCM_BANKS-1:0]                                     tcm_rvalid;
   logic            [   NVP_TCM_BANKS-1:0][             31:0]                  tcm_rdata;
 
+  // utilization counters
+  logic            [    NVP_COUNTERS-1:0][NVP_COUNTER_W-1:0]                  count_value;
+  logic                                                                       count_frozen;
+  logic                                                                       count_write;
+  logic                                                                       count_clear;
+  logic                                                                       count_freeze;
+
   nvp_reset_sync u_reset_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -236,7 +243,12 @@ module nvp_top
       .resume_req_o      (resume_req),
       .abort_req_o       (abort_req),
       .prot_o            (prot),
-      .watch_o           (watch)
+      .watch_o           (watch),
+      .count_i           (count_value),
+      .count_frozen_i    (count_frozen),
+      .count_write_o     (count_write),
+      .count_clear_o     (count_clear),
+      .count_freeze_o    (count_freeze)
   );
 
   nvp_loop u_loop (
@@ -393,6 +405,24 @@ module nvp_top
       .trap_pos_o   (trap_pos),
       .trap_scalar_o(trap_scalar),
       .busy_o       (trap_busy)
+  );
+
+  // Utilization counters
+  nvp_count u_count (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .opnd_valid_i (opnd_valid),
+      .opnd_ready_i (opnd_ready),
+      .opnd_grp_i   (opnd_grp),
+      .disp_valid_i (disp_valid),
+      .disp_ready_i (disp_ready),
+      .disp_uop_i   (disp.uop),
+      .result_wait_i(result_wait),
+      .ctrl_write_i (count_write),
+      .ctrl_clear_i (count_clear),
+      .ctrl_freeze_i(count_freeze),
+      .frozen_o     (count_frozen),
+      .count_o      (count_value)
   );
 
   nvp_tcm u_tcm (

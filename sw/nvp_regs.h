@@ -37,7 +37,8 @@
 #define NVP_REG_WATCH_MASK(n)    (0x244u + 16u * (n))
 #define NVP_REG_WATCH_CONTROL(n) (0x248u + 16u * (n))
 
-#define NVP_REG_COUNT(n) (0x280u + 4u * (n))
+#define NVP_REG_COUNT(n)   (0x280u + 4u * (n))
+#define NVP_REG_COUNT_CTRL 0x2C0u
 
 /* ID */
 #define NVP_ID_MAGIC         0x4E56u
@@ -116,6 +117,25 @@
 #define NVP_PROT_ENABLE     (1u << 0)
 #define NVP_PROT_DENY_LOAD  (1u << 1)
 #define NVP_PROT_DENY_STORE (1u << 2)
+
+/* COUNTn: 32 bits, stop at 0xFFFFFFFF until cleared */
+#define NVP_COUNTERS           11u
+#define NVP_COUNT_CYCLES       0u
+#define NVP_COUNT_MAC_Q31      1u
+#define NVP_COUNT_MAC_Q15      2u
+#define NVP_COUNT_FMA          3u
+#define NVP_COUNT_ROT          4u
+#define NVP_COUNT_PERM         5u
+#define NVP_COUNT_LOAD         6u
+#define NVP_COUNT_STORE        7u
+#define NVP_COUNT_STALL_ISSUE  8u
+#define NVP_COUNT_STALL_SYNC   9u
+#define NVP_COUNT_STALL_RESULT 10u
+#define NVP_COUNT_MAX          0xFFFFFFFFu
+
+/* COUNT_CTRL */
+#define NVP_COUNT_CTRL_FREEZE (1u << 0)
+#define NVP_COUNT_CTRL_CLEAR  (1u << 1)
 
 /* WATCHn control */
 #define NVP_WATCH_ENABLE   (1u << 0)
