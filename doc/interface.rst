@@ -67,8 +67,7 @@ Port                 Dir   Width  Meaning
 ==================== ===== ====== ===============================================
 
 AXI4 slave (AXI4 subordinate, 64-bit data, 32-bit byte address, 4-bit ID).
-Bits 31 to 17 of an address must be zero. The slave is not built in this
-release, and its ready and valid outputs are held low.
+Its behaviour is described under "AXI4 slave" below.
 
 ==================== ===== ====== ===============================================
 Port                 Dir   Width  Meaning
@@ -78,7 +77,7 @@ Port                 Dir   Width  Meaning
 ``s_axi_awlen_i``    in    8      Burst length minus one
 ``s_axi_awsize_i``   in    3      Bytes per beat, log2 (0 to 3)
 ``s_axi_awburst_i``  in    2      FIXED, INCR or WRAP
-``s_axi_awlock_i``   in    1      Exclusive access, answered as normal
+``s_axi_awlock_i``   in    1      Ignored (exclusive served as normal)
 ``s_axi_awcache_i``  in    4      Ignored
 ``s_axi_awprot_i``   in    3      Ignored
 ``s_axi_awqos_i``    in    4      Ignored
@@ -86,7 +85,7 @@ Port                 Dir   Width  Meaning
 ``s_axi_awready_o``  out   1      Write address ready
 ``s_axi_wdata_i``    in    64     Write data
 ``s_axi_wstrb_i``    in    8      Write byte strobes
-``s_axi_wlast_i``    in    1      Last beat of the burst
+``s_axi_wlast_i``    in    1      Last beat of the burst (checked, not used)
 ``s_axi_wvalid_i``   in    1      Write data valid
 ``s_axi_wready_o``   out   1      Write data ready
 ``s_axi_bid_o``      out   4      Write response ID
@@ -98,7 +97,7 @@ Port                 Dir   Width  Meaning
 ``s_axi_arlen_i``    in    8      Burst length minus one
 ``s_axi_arsize_i``   in    3      Bytes per beat, log2 (0 to 3)
 ``s_axi_arburst_i``  in    2      FIXED, INCR or WRAP
-``s_axi_arlock_i``   in    1      Exclusive access, answered as normal
+``s_axi_arlock_i``   in    1      Ignored (exclusive served as normal)
 ``s_axi_arcache_i``  in    4      Ignored
 ``s_axi_arprot_i``   in    3      Ignored
 ``s_axi_arqos_i``    in    4      Ignored
@@ -629,16 +628,73 @@ stay.
 AXI4 slave
 ----------
 
-The AXI4 slave is not built in this release and holds its ready and valid
-outputs low. When built it behaves as follows. It accepts INCR and WRAP bursts
-of up to 256 beats and FIXED bursts, sizes of 1 to 8 bytes, and narrow
-transfers with strobes. One read burst and one write burst are in progress at
-a time. Each bank gives the AXI port cycle 0 of every four, whether it is used
-or not, and the port moves up to eight beats per slot through a 64-byte read
-buffer and a 64-byte write buffer, so a burst runs at one beat per cycle. An
-address at or above 128 KiB answers SLVERR for that beat and writes nothing.
-Exclusive accesses are not supported and answer OKAY. The ID is returned
-unchanged.
+The slave gives a DMA engine the whole TCM, byte addressed from 0x00000 to
+0x1FFFF. It serves one read burst and one write burst at a time, each through
+its own 64-byte buffer, and reaches the banks only in the AXI slot (see
+Concurrency), so DMA traffic never changes the timing of the core.
+
+Bursts and beats
+
+============== =================================================================
+Burst          Served
+============== =================================================================
+INCR           1 to 256 beats. The start address need not be aligned to the size
+WRAP           2, 4, 8 or 16 beats, start address aligned to the size
+FIXED          1 to 256 beats, every beat at the start address
+============== =================================================================
+
+Sizes of 1, 2, 4 and 8 bytes are served. Beat addresses and byte lanes are
+those of the AXI4 protocol, so a narrow beat uses the lanes of its address
+within the 64-bit bus. Write strobes outside a beat's lanes are ignored. In a
+FIXED write burst a later beat wins over an earlier one byte by byte. A read
+beat returns the bytes of its lanes, and the other bytes of RDATA are
+undefined.
+
+Handshakes
+
+- ``s_axi_arready_o`` is high only in a cycle in which ``s_axi_arvalid_i`` is
+  high and no read burst is in progress, and ``s_axi_awready_o`` likewise for
+  writes. A read burst is in progress from its AR handshake to its last R
+  handshake, and a write burst from its AW handshake to its B handshake. The
+  next burst's address is taken at the earliest in the cycle after that.
+- ``s_axi_wready_o`` stays low until the AW handshake of the burst, so W beats
+  offered ahead of their address wait. The slave counts beats from AWLEN and
+  does not use WLAST. WLAST must be high on the last beat and only there.
+- R beats come in address order, all with the burst's ID and RLAST on the last
+  one. Exactly one B comes for each write burst, with the burst's ID, once every
+  beat has been written into the TCM. A read that starts after the B handshake
+  sees the written data, from AXI or from the core.
+- ``s_axi_awlock_i`` and ``s_axi_arlock_i`` are ignored. An exclusive access is
+  carried out as a normal one and answered OKAY, never EXOKAY, which the
+  protocol defines as an exclusive sequence that failed. The write of an
+  exclusive store does take place.
+- Cache, protection and QoS attributes have no effect on data, order or timing.
+
+Errors. Every beat is checked on its own address. A beat at or above 0x20000
+(128 KiB) moves no data: a read beat returns RDATA 0 with RRESP SLVERR, and a
+write beat writes nothing. The other beats of the burst are served normally,
+and BRESP is SLVERR when any beat of the write burst was refused, otherwise
+OKAY. A legal burst lies entirely below or entirely above 0x20000, because the
+protocol keeps a burst within a 4 KiB page. An INCR burst that breaks that
+rule and runs across 0x20000 is served up to 0x1FFFF and refused from there.
+A burst with a size above 8 bytes, the reserved burst type 3, or a WRAP burst
+of another length or with an unaligned start is refused on every beat in the
+same way. Handshakes and beat counts are those of a served burst in every
+case.
+
+Rate. In the steady state a burst alone moves one beat per cycle on its
+channel, for every size and burst type, while the master holds its valid or
+ready high. The delay from the address handshake to the first R beat is not
+part of this specification. A read and a write burst in progress together
+share the 16 bank accesses of each AXI slot, and when both need one bank the
+two take turns slot by slot, so in the steady state each still moves at least
+one beat every two cycles.
+
+Reset. While the internal reset is asserted every AXI ready and valid output is
+low. A reset abandons the bursts in progress: no further R or B beat comes for
+them, and the bytes of an abandoned write burst are undefined. A master that
+is not reset with the unit must drop its outstanding transactions. An address
+handshake can take place in the first cycle after the internal reset ends.
 
 Register map
 ------------
@@ -684,7 +740,9 @@ Offset       Name           Acc  Contents
 0x240+16n    WATCHn         RW   Watchpoint n: +0 ADDR, +4 MASK (address bits
                                  compared where MASK is 1), +8 [0] enable,
                                  [1] on load, [2] on store
-0x280+4n     COUNTn         RO   Utilization counters (not built)
+0x280+4n     COUNTn         RO   Utilization counters, n from 0 to 10 (below)
+0x2C0        COUNT_CTRL     RW   [0] FREEZE, [1] CLEAR (write 1 to clear, reads
+                                 as 0)
 ============ ============== ==== ===============================================
 
 STATUS bits
@@ -703,6 +761,40 @@ QUIESCENT     No dispatched instruction is still in flight and the store
 RESULT_WAIT   Dispatch waits for a result slot
 ============= ==================================================================
 
+Utilization counters. Each COUNTn is 32 bits wide, counts one event per cycle
+in which its event is seen, and stops at 0xFFFFFFFF until it is cleared. A
+group is taken by a unit in the cycle the unit accepts the group's operands.
+
+====== ============= ===========================================================
+n      Name          Counts cycles in which
+====== ============= ===========================================================
+0      CYCLES        Always
+1      MAC_Q31       nvp_mac takes a group of a Q31 fixed-point instruction (any
+                     function)
+2      MAC_Q15       nvp_mac takes a group of a Q15 fixed-point instruction
+3      FMA           The binary32 unit takes a group
+4      ROT           The rotator takes a group
+5      PERM          The permute unit takes a group
+6      LOAD          nvp_lsu takes a group of a load
+7      STORE         nvp_lsu takes a group of a store
+8      STALL_ISSUE   An instruction other than SYNC waits at dispatch because
+                     the dispatch window does not take it
+9      STALL_SYNC    A SYNC waits at dispatch for older work to finish
+10     STALL_RESULT  An instruction waits at dispatch for a result slot
+                     (STATUS.RESULT_WAIT)
+====== ============= ===========================================================
+
+A write to COUNT_CTRL takes effect from the cycle after its access phase. With
+CLEAR set every counter restarts from 0 and counts the events of that cycle
+onwards. FREEZE set stops every counter in the same cycle, and FREEZE clear
+lets them all count again. A write with both bits set leaves the counters at 0
+and frozen. A read of COUNTn returns the events of the cycles up to two
+cycles before its access phase, so a frozen set of counters reads as one
+snapshot. The counters reset to 0 with FREEZE clear, and they can be written
+at any time. For example, the Q31 MAC utilization of a kernel is COUNT1 divided
+by COUNT0, with CLEAR written just before the kernel's first command and FREEZE
+once STATUS.IDLE is set.
+
 ERROR bits are set by decode as listed under rejected commands. IRQ_STATUS.IDLE
 is set on a rising edge of STATUS.IDLE. Leaving reset is not such an edge. A
 sticky bit that is set in the same cycle as a write of 1 clears it stays set.
@@ -717,12 +809,18 @@ Concurrency
   three-source binary32 stream beside a two-source MAC stream asks for five,
   and the older stream is served first. Peak rates of different formats are
   not all available at once.
-- A core access and an AXI access to the same TCM word take whichever bank
-  slot comes first, so their order is free. Every word access is atomic, so a
-  word reads as either its old or its new value, never a mix. The host orders
-  them by waiting for STATUS.QUIESCENT (or IDLE) before it reads results over
-  AXI, and by finishing its AXI writes (all B responses received) before it
-  sends the commands that read the data.
+- Each bank runs a frame of four cycles, counted by a free-running counter
+  from reset. Phase 0 belongs to the AXI slave, used or not, and phases 1 to 3
+  to the core. Within one frame the AXI access to a word therefore comes
+  before any core access to it: a core read in the same frame sees the AXI
+  write, and an AXI read sees only core writes of earlier frames. Which frame
+  carries a given beat is not visible at the ports, so at the ports the order
+  of a core access and an AXI access to the same word is free. Every word
+  access is atomic. A word that both write holds either the core's word, or
+  the core's word with the strobed bytes of the AXI beat on top, never a mix
+  of other bytes. The host orders them by waiting for STATUS.QUIESCENT (or
+  IDLE) before it reads results over AXI, and by finishing its AXI writes (all
+  B responses received) before it sends the commands that read the data.
 - An AXI read and an AXI write to the same address, both in progress, are
   ordered freely. The master orders them by waiting for the write response.
 - APB writes to MODE, FLAGS, PROTn and WATCHn are refused while running, so

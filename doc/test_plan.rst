@@ -32,6 +32,13 @@ unit-mac            Every fixed-point function in both formats, every rounding
 unit-lsu            Bank conflicts, one-bank strides, repeated indexed
                     addresses, circular wrap inside a group, store then load,
                     every check with its first failing lane, the AXI slot
+unit-tcm            The AXI slave against a byte-level memory model: random
+                    bursts, sizes, strobes and IDs, backpressure on every
+                    channel, WRAP and FIXED, refused beats and bursts, core
+                    traffic in the other phases, burst rates, reset in
+                    mid-burst and a handshake in the first cycle after it
+unit-count          Every counter and COUNT_CTRL through the APB registers
+                    against a cycle model, saturation on a narrow copy
 fir                 The Q31 FIR end to end, bit-exact, with its utilization
 fir-accuracy        The FIR output against scipy in double precision
 directed programs   Loops, counts, circular addressing, post-modify at commit,

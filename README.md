@@ -34,6 +34,7 @@ Documents:
 - `doc/interface.rst`: ports, register map, instruction set, traps and limits
 - `doc/architecture.rst`: how the units fit together
 - `doc/design_review.rst`: faults found in the plan, their fixes and tests
+- `doc/tcm.rst`: the TCM banks, the AXI slot and the AXI slave
 - `sw/nvp_regs.h`: register header for host software
 
 ## Repository layout
@@ -84,6 +85,11 @@ read_slang) are taken from the machine.
 - Unit-stride, strided, circular and indexed loads and stores with whole-group
   checks, per-bank queues, store buffer and the 16-bank TCM with its AXI slot
   (nvp_lsu, nvp_tcm).
+- The AXI4 slave: INCR, WRAP and FIXED bursts of up to 256 beats, narrow
+  transfers with strobes, a read and a write burst in progress together, one
+  beat per cycle through 64-byte buffers in the AXI slot (nvp_tcm_axi).
+- Utilization counters for cycles, groups per unit and format, and dispatch
+  stalls by cause, with clear and freeze (nvp_count).
 - A Q31 FIR with 256 taps on 64-sample blocks across 64 channels, bit-exact
   to the reference model.
 
@@ -92,7 +98,7 @@ read_slang) are taken from the machine.
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
-| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
+| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, as the harness does not read the counters yet) |
 | Unit, top-level and model tests | 39 passed, 0 failed | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
 
@@ -106,9 +112,10 @@ not built yet.
 - Trap taking, resume, host interrupts (``irq_req_i`` is ignored), debug halt
   and ABORT are not built. A protection fault or watchpoint hit stops the unit
   at the faulting load or store instead of trapping.
-- The AXI4 slave is not built. Its ready and valid outputs are held low, and
-  the testbench loads and reads the TCM through the RAM models.
-- The utilization counters are not built and read as 0.
+- The top-level harness does not drive the AXI4 slave yet. It loads and reads
+  the TCM through the RAM models, so the slave is tested by `unit-tcm` only.
+- The binary32, rotator and permute counters (COUNT3 to COUNT5) stay at 0
+  until those units are built.
 - VMVS takes a result slot that is never filled, because the permute unit is
   not built.
 - The biquad kernel, the FFT and the mixed-format programs are not written,
