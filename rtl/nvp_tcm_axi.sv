@@ -303,6 +303,9 @@ module nvp_tcm_axi
 
   `NVP_ASSERT(OneRowPerBank, plan |-> !row_clash)
 `endif
+  // Checked through reset as well, which is when it matters
+  `NVP_ASSERT(NoReadyInReset, !rst_ni |-> !(s_axi_awready_o || s_axi_wready_o || s_axi_arready_o),
+              clk_i, 1'b1)
   `NVP_ASSERT(BankReadOrWrite, (read_en_d & write_en_d) == '0)
   `NVP_ASSERT(BankOnlyInSlot, bank_en_o != '0 |-> slot)
   `NVP_ASSERT(ReadPriorityTakesAll, plan && !write_first_q |-> read_take == read_valid)

@@ -151,7 +151,13 @@ module tb_cmdq;
     .resume_req_o       (resume_req_o),
     .abort_req_o        (abort_req_o),
     .prot_o             (prot_o),
-    .watch_o            (watch_o)
+    .watch_o            (watch_o),
+    // counters read as 0 here, unit-count checks them
+    .count_i            ('0),
+    .count_frozen_i     (1'b0),
+    .count_write_o      (),
+    .count_clear_o      (),
+    .count_freeze_o     ()
   );
 
   // Random numbers from a fixed seed

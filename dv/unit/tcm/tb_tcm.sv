@@ -912,8 +912,8 @@ module tb_tcm;
 
     allow_errors = 1'b1;
     fork
-      write_stream(500, 256);
-      read_stream(500, 256);
+      write_stream(1500, 256);
+      read_stream(1500, 256);
     join
     $display("random streams done at cycle %0d: %0d writes, %0d reads", cycle, writes_done, reads_done);
 
