@@ -662,8 +662,8 @@ Handshakes
   does not use WLAST. WLAST must be high on the last beat and only there.
 - R beats come in address order, all with the burst's ID and RLAST on the last
   one. Exactly one B comes for each write burst, with the burst's ID, once every
-  beat has been written into the TCM. A read that starts after the B handshake
-  sees the written data, from AXI or from the core.
+  beat has been written into the TCM, so any AXI or core read that starts
+  after the B handshake sees the written data.
 - ``s_axi_awlock_i`` and ``s_axi_arlock_i`` are ignored. An exclusive access is
   carried out as a normal one and answered OKAY, never EXOKAY, which the
   protocol defines as an exclusive sequence that failed. The write of an

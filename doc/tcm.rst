@@ -103,10 +103,17 @@ Burst                                              Cycles, first to last
 INCR write, 256 beats of 8 bytes                   256
 INCR read, 256 beats of 8 bytes                    256
 INCR read, 256 beats of 4 bytes, unaligned start   256
+INCR write, 256 beats of 1 byte, unaligned start   256
+WRAP write and WRAP read, 16 beats of 8 bytes      16 each
 FIXED write, 16 beats of 1 byte                    16
-INCR read and INCR write together, 256 beats each, 317 (read),
-same bank alignment                                288 (write)
+FIXED read, 64 beats of 2 bytes                    64
+INCR read and INCR write together, 256 beats of 8  260 each
+bytes each, same bank alignment
 ================================================== =====================
+
+The last figure depends on how the two bursts fall against the slots. An
+earlier version of the testbench, which started them in another phase,
+measured 317 cycles for the read and 288 for the write.
 
 Reset
 -----

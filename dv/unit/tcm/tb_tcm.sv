@@ -672,6 +672,30 @@ module tb_tcm;
     $display("FIXED byte write burst: 16 beats in %0d cycles", cycles);
     if (cycles != 16) fail($sformatf("FIXED write burst took %0d cycles for 16 beats", cycles));
 
+    b = make_burst(32'h7001, 255, 0, Incr);
+    w_beats = 0;
+    write_burst(b, 1'b1);
+    cycles = last_w - first_w + 1;
+    $display("byte write burst: 256 beats in %0d cycles", cycles);
+    if (cycles != 256) fail($sformatf("byte write burst took %0d cycles for 256 beats", cycles));
+    b = make_burst(32'h7148, 15, 3, Wrap);
+    w_beats = 0;
+    write_burst(b, 1'b1);
+    cycles = last_w - first_w + 1;
+    $display("WRAP write burst: 16 beats in %0d cycles", cycles);
+    if (cycles != 16) fail($sformatf("WRAP write burst took %0d cycles for 16 beats", cycles));
+    r_beats = 0;
+    read_burst(b);
+    cycles = last_r - first_r + 1;
+    $display("WRAP read burst: 16 beats in %0d cycles", cycles);
+    if (cycles != 16) fail($sformatf("WRAP read burst took %0d cycles for 16 beats", cycles));
+    b = make_burst(32'h7002, 63, 1, Fixed);
+    r_beats = 0;
+    read_burst(b);
+    cycles = last_r - first_r + 1;
+    $display("FIXED read burst: 64 beats in %0d cycles", cycles);
+    if (cycles != 64) fail($sformatf("FIXED read burst took %0d cycles for 64 beats", cycles));
+
     // read and write together, one page apart
     r_beats = 0;
     w_beats = 0;
