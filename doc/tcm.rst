@@ -111,9 +111,9 @@ INCR read and INCR write together, 256 beats of 8  260 each
 bytes each, same bank alignment
 ================================================== =====================
 
-The last figure depends on how the two bursts fall against the slots. An
-earlier version of the testbench, which started them in another phase,
-measured 317 cycles for the read and 288 for the write.
+The last figure depends on how the two bursts fall against the slots. Started
+in another phase, the same pair took 317 cycles for the read and 288 for the
+write.
 
 Reset
 -----
