@@ -52,6 +52,13 @@ unit-cordic         Every rotator function against double-precision math: edge
                     mid-stream
 unit-cordic_small   One rotator at 12 bits: every angle for VCROT and VROTA and
                     every index of every size for VROTK, with random stalls
+unit-tcm            The AXI slave against a byte-level memory model: random
+                    bursts, sizes, strobes and IDs, backpressure on every
+                    channel, WRAP and FIXED, refused beats and bursts, core
+                    traffic in the other phases, burst rates, reset in
+                    mid-burst and a handshake in the first cycle after it
+unit-count          Every counter and COUNT_CTRL through the APB registers
+                    against a cycle model, saturation on a narrow copy
 fir                 The Q31 FIR end to end, bit-exact, with its utilization
 fir-accuracy        The FIR output against scipy in double precision
 biquad              The eight-section Q31 biquad cascade end to end, bit-exact,

@@ -34,6 +34,7 @@ Documents:
 - `doc/interface.rst`: ports, register map, instruction set, traps and limits
 - `doc/architecture.rst`: how the units fit together
 - `doc/design_review.rst`: faults found in the plan, their fixes and tests
+- `doc/tcm.rst`: the TCM banks, the AXI slot and the AXI slave
 - `sw/nvp_regs.h`: register header for host software
 
 ## Repository layout
@@ -79,15 +80,16 @@ read_slang) are taken from the machine.
   group grain, age-ordered register file arbiters (nvp_issue, nvp_vrf).
 - Commit horizon and in-order commit, with every architectural write held
   behind the horizon (nvp_trap, commit side).
-- Precise traps on protection faults and watchpoints, host interrupts,
-  debug halt, resume with the saved element, taken flags and element operand,
-  and ABORT, with the squash at the trap point in every built unit (nvp_trap,
-  see `doc/trap.rst`).
 - Q31 and Q15-pair multiply-accumulate with 80-bit accumulators, fixed-point
   arithmetic, all four rounding modes and saturation (nvp_mac).
 - Unit-stride, strided, circular and indexed loads and stores with whole-group
   checks, per-bank queues, store buffer and the 16-bank TCM with its AXI slot
   (nvp_lsu, nvp_tcm).
+- The AXI4 slave: INCR, WRAP and FIXED bursts of up to 256 beats, narrow
+  transfers with strobes, a read and a write burst in progress together, one
+  beat per cycle through 64-byte buffers in the AXI slot (nvp_tcm_axi).
+- Utilization counters for cycles, groups per unit and format, and dispatch
+  stalls by cause, with clear and freeze (nvp_count).
 - A Q31 FIR with 256 taps on 64-sample blocks across 64 channels, bit-exact
   to the reference model.
 
@@ -96,9 +98,10 @@ read_slang) are taken from the machine.
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
-| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,133 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
+| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, as the harness does not read the counters yet) |
+| AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
 | Unit, top-level and model tests | 41 passed, 0 failed | all pass | `make test` |
-| Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05), before trap taking was built; the 9 in files that trap taking changed were run again one by one and killed | every mutant killed, at most two waived | `make mutants` |
+| Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
 
 ## Known issues
 
@@ -107,17 +110,13 @@ not built yet.
 
 - nvp_fma, nvp_cordic and nvp_perm are not built. Their instructions decode,
   but dispatching one stops the unit.
-- The top-level harness and reference model do not take traps yet, so trap
-  points are only checked by the trap unit test (against its own model) and
-  by the top-level trap smoke test (`dv/unit/trap_top`, hand-worked values).
-- The binary32 cause, its suppression on resume and the saved element operand
-  of a binary32 instruction are built in nvp_trap and nvp_loop, but only
-  exercised through the trap unit test, because nvp_fma is not built.
-- Squashed loads already in the bank queues still read the TCM before the
-  unit becomes quiescent.
-- The AXI4 slave is not built. Its ready and valid outputs are held low, and
-  the testbench loads and reads the TCM through the RAM models.
-- The utilization counters are not built and read as 0.
+- Trap taking, resume, host interrupts (``irq_req_i`` is ignored), debug halt
+  and ABORT are not built. A protection fault or watchpoint hit stops the unit
+  at the faulting load or store instead of trapping.
+- The top-level harness does not drive the AXI4 slave yet. It loads and reads
+  the TCM through the RAM models, so the slave is tested by `unit-tcm` only.
+- The binary32, rotator and permute counters (COUNT3 to COUNT5) stay at 0
+  until those units are built.
 - VMVS takes a result slot that is never filled, because the permute unit is
   not built.
 - The biquad kernel, the FFT and the mixed-format programs are not written,
