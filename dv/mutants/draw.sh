@@ -6,7 +6,7 @@ cd "$(dirname "$0")/../.."
 seed=$1 control=$2 data=$3
 shift 3
 table=dv/mutants/mutants.tsv
-declare -A test_of=([cmdq]=cmdq [loop]=loop [issue]=issue [trap]=issue [vrf]=vrf [mac]=mac [lsu]=lsu [tcm]=tcm [count]=count [fma]=fma [cordic]=cordic [perm]=perm)
+declare -A test_of=([cmdq]=cmdq [loop]=loop [issue]=issue [trap]=trap [vrf]=vrf [mac]=mac [lsu]=lsu [tcm]=tcm [count]=count [fma]=fma [cordic]=cordic [perm]=perm)
 [ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' > "$table"
 
 candidates=$(mktemp)
