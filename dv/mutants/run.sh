@@ -42,6 +42,28 @@ done | xargs -0 -n 7 -P "$(nproc)" bash -c 'run_one "$@"' _ | sort | tee "$work/
 # at most two survivors may be waived, each with its reason in waived.tsv
 waived=$(tail -n +2 dv/mutants/waived.tsv | cut -f1)
 [ "$(echo "$waived" | grep -c .)" -le 2 ] || { echo "more than two waived mutants"; exit 1; }
+# a survivor listed in equivalent.tsv passes only if eqy proves the mutated
+# module equal to the original here and now
+prove_equivalent() {
+  local id=$1 row file top packages line old new
+  row=$(grep -P "^$id\t" dv/mutants/equivalent.tsv) || return 1
+  top=$(echo "$row" | cut -f2)
+  packages=$(echo "$row" | cut -f3)
+  IFS=$'\t' read -r _ _ _ file line old new _ < <(grep -P "^$id\t" dv/mutants/mutants.tsv)
+  local dir=$root/$work/$id/eqy
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp "$file" "$dir/gold.sv"
+  cp "$file" "$dir/gate.sv"
+  python3 dv/mutants/mutate.py apply "$dir/gate.sv" "$line" "$old" "$new" || return 1
+  for side in gold gate; do
+    printf '[%s]\nread_slang -I%s/rtl %s %s/%s.sv --top %s\nprep -top %s\nasync2sync\n\n' \
+      "$side" "$root" "$(for p in $packages; do printf '%s/rtl/%s ' "$root" "$p"; done)" "$dir" "$side" "$top" "$top"
+  done > "$dir/check.eqy"
+  printf '[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n' >> "$dir/check.eqy"
+  (cd "$dir" && timeout 900 eqy -f check.eqy > eqy.log 2>&1) && grep -q "DONE (PASS" "$dir/eqy.log"
+}
+
 killed=0
 failed=0
 while read -r verdict id rest; do
@@ -49,6 +71,8 @@ while read -r verdict id rest; do
     killed=$((killed + 1))
   elif [ "$verdict" = SURVIVED ] && echo "$waived" | grep -qx "$id"; then
     echo "waived: $id"
+  elif [ "$verdict" = SURVIVED ] && prove_equivalent "$id"; then
+    echo "equivalent (eqy): $id"
   else
     failed=$((failed + 1))
   fi
