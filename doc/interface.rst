@@ -513,7 +513,7 @@ FUNC        Effect on element i
 Results are rounded to nearest and saturated to Q31, and the saturation flag is
 set when that changes a value. VLN of x at or below 0 and VEXP of x above 0
 also set it. Rotation by index and by angle (VROTK, VROTA, VCROT) stays within
-``2^-27 * |v| + 2^-30`` of the exact result, where ``|v| = sqrt(x^2 + y^2)``,
+``2^-27 * |v| + 2^-31`` of the exact result, where ``|v| = sqrt(x^2 + y^2)``,
 and every circular result within 2^-24 of full scale (of a turn, for an angle),
 which is the customer's acceptance limit. The tighter bound is needed because
 the ten stages of a 1,024-point FFT add up the twiddle error. The rotator takes
@@ -609,21 +609,23 @@ exact, without a wrap.
 Per instruction. Each instruction forms x0, y0 and z0, runs the iterations in
 its mode and direction, and writes the results below, where xn, yn and zn are
 the values after the last iteration. LN2 is
-round(ln 2 * 2^35) = 23816355775. The vectoring instructions VMAGPH, VCVEC,
-VHVEC and VLVEC first scale x and y by a common power of two, so that a small
-vector keeps its precision. n is the smaller of the numbers of redundant sign
-bits of X and of Y (the bits below the sign bit that equal it, 0 to 31), and
-``X' = X * 2^n``, ``Y' = Y * 2^n``.
+round(ln 2 * 2^35) = 23816355775. The rotating instructions VROTK, VROTA and
+VCROT and the vectoring instructions VMAGPH, VCVEC, VHVEC and VLVEC first scale
+x and y by a common power of two, so that a small vector keeps its precision.
+n is the smaller of the numbers of redundant sign bits of X and of Y (the bits
+below the sign bit that equal it, 0 to 31), and ``X' = X * 2^n``,
+``Y' = Y * 2^n``. Their x and y results are shifted back by n as they are
+rounded.
 
 =========== ====================================================================
 FUNC        Start values, mode and results
 =========== ====================================================================
 VROTK       ``T = (-k * 2^(32-LOG2N)) mod 2^32``, k = Z mod 2^LOG2N, then as
             VROTA with the angle T
-VROTA VCROT Angle T = Z. With Q = T[31:30], (x0, y0) is (16X, 16Y) for Q = 0,
-            (-16Y, 16X) for Q = 1, (-16X, -16Y) for Q = 2 and (16Y, -16X) for
-            Q = 3. z0 = 16 * T[29:0]. Circular, rotating.
-            ``VD = SAT(R_4(Cc(xn)))``, ``VD+1 = SAT(R_4(Cc(yn)))``
+VROTA VCROT Angle T = Z. With Q = T[31:30], (x0, y0) is (16X', 16Y') for
+            Q = 0, (-16Y', 16X') for Q = 1, (-16X', -16Y') for Q = 2 and
+            (16Y', -16X') for Q = 3. z0 = 16 * T[29:0]. Circular, rotating.
+            ``VD = SAT(R_(4+n)(Cc(xn)))``, ``VD+1 = SAT(R_(4+n)(Cc(yn)))``
 VMAGPH      As VCVEC with Z = 0
 VCVEC       If X' < 0, x0 = -16X', y0 = -16Y' and z0 = 16Z + 2^35, else
             x0 = 16X', y0 = 16Y' and z0 = 16Z (Z unsigned). Circular,
