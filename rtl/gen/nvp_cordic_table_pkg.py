@@ -75,7 +75,7 @@ def main(path):
     ]
     for shift in range(LAST_SHIFT, -1, -1):
         comma = "," if shift else ""
-        lines.append(f"      {WIDTH}'d{circular[shift]}{comma}  // s = {shift}")
+        lines.append(f"    {WIDTH}'d{circular[shift]}{comma}  // s = {shift}")
     lines += [
         "  };",
         "",
@@ -84,7 +84,7 @@ def main(path):
     ]
     for shift in range(LAST_SHIFT, -1, -1):
         comma = "," if shift else ""
-        lines.append(f"      {WIDTH}'d{hyperbolic[shift]}{comma}  // s = {shift}")
+        lines.append(f"    {WIDTH}'d{hyperbolic[shift]}{comma}  // s = {shift}")
     lines += ["  };", "", "endpackage", ""]
     with open(path, "w", encoding="ascii") as out:
         out.write("\n".join(lines))
