@@ -152,4 +152,9 @@ package nvp_cordic_pkg;
     return func inside {NVP_ROT_VMAGPH, NVP_ROT_VLN, NVP_ROT_VCVEC, NVP_ROT_VHVEC, NVP_ROT_VLVEC};
   endfunction
 
+  // Circular rotations by index or angle
+  function automatic logic nvp_cordic_rotating(nvp_rot_e func);
+    return func inside {NVP_ROT_VROTK, NVP_ROT_VROTA, NVP_ROT_VCROT};
+  endfunction
+
 endpackage

@@ -71,6 +71,7 @@ module nvp_cordic_post
   // shift stage
   logic             [ SumW-1:0]           first_shifted;
   logic             [      7:0]           first_shift;
+  logic             [      7:0]           second_shift;
   nvp_rot_e                               shift_func_q;
   logic                                   shift_special_q;
   logic             [ SumW-1:0]           first_shifted_q;
@@ -196,13 +197,22 @@ module nvp_cordic_post
   // output format
   // Results are shifted right by one bit less than the rounding needs, and
   // the round stage adds one and drops the last bit. The shift field undoes
-  // the normalization of the vectoring functions and holds q for VEXP.
+  // the normalization of the rotations and the vectoring functions and holds
+  // q for VEXP. The second result of a vectoring function is an angle or z,
+  // which was never normalized.
   always_comb begin
     unique case (sum_elem_q.func)
       NVP_ROT_VLN: first_shift = 8'(Fraction - Width + NVP_CORDIC_LOG_FRACTION_LOSS - 1);
       NVP_ROT_VMAGPH, NVP_ROT_VCVEC: first_shift = 8'(Guard) + 8'(sum_elem_q.shift);
       default: first_shift = 8'(Guard - 1) + 8'(sum_elem_q.shift);
     endcase
+  end
+
+  always_comb begin
+    second_shift = 8'(Guard - 1);
+    if (nvp_cordic_rotating(sum_elem_q.func)) begin
+      second_shift = 8'(Guard - 1) + 8'(sum_elem_q.shift);
+    end
   end
 
   always_comb begin
@@ -218,7 +228,7 @@ module nvp_cordic_post
       shift_func_q <= sum_elem_q.func;
       shift_special_q <= sum_elem_q.special;
       first_shifted_q <= first_shifted;
-      second_shifted_q <= SumW'($signed(second_sum_q) >>> (Guard - 1));
+      second_shifted_q <= SumW'($signed(second_sum_q) >>> second_shift);
     end
   end
 

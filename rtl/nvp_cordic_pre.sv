@@ -75,8 +75,9 @@ module nvp_cordic_pre
   end
 
   // normalization
-  // VLN and the vectoring functions shift x, and y with it, left by their
-  // redundant sign bits, so that small inputs keep their precision.
+  // VLN, the rotations and the vectoring functions shift x, and y with it,
+  // left by their redundant sign bits, so that small inputs keep their
+  // precision. The output stages shift the results back.
   function automatic logic [CountW-1:0] sign_bits(logic [Width-1:0] value);
     logic [Width-2:0] differs;
     logic [CountW-1:0] count;
@@ -95,7 +96,7 @@ module nvp_cordic_pre
 
   assign x_sign_bits = sign_bits(x_i);
   assign y_sign_bits = sign_bits(y_i);
-  assign normalize   = nvp_cordic_vectoring(func_i);
+  assign normalize   = nvp_cordic_vectoring(func_i) || nvp_cordic_rotating(func_i);
 
   always_comb begin
     zeros = '0;
