@@ -208,8 +208,8 @@ module tb_cordic;
           turn = -real'(k) / n;
         end
         angle = 2.0 * Pi * turn;
-        result[0] = value_expect(x * $cos(angle) - y * $sin(angle), magnitude / 134217728.0 + 2.0);
-        result[1] = value_expect(x * $sin(angle) + y * $cos(angle), magnitude / 134217728.0 + 2.0);
+        result[0] = value_expect(x * $cos(angle) - y * $sin(angle), magnitude / 134217728.0 + 1.0);
+        result[1] = value_expect(x * $sin(angle) + y * $cos(angle), magnitude / 134217728.0 + 1.0);
       end
       NVP_ROT_VMAGPH, NVP_ROT_VCVEC: begin
         if (func == NVP_ROT_VMAGPH) turn = 0.0;
@@ -415,11 +415,18 @@ module tb_cordic;
                                     output logic [31:0] y, output logic [31:0] z);
     real scale;
     real ratio;
+    int unsigned shift;
     x = any_value();
     y = any_value();
     z = random32();
     unique case (func)
       NVP_ROT_VROTK, NVP_ROT_VROTA, NVP_ROT_VCROT: begin
+        // tiny vectors, where the bound is one unit
+        if (chance(10)) begin
+          shift = 20 + below(12);
+          x = 32'($signed(x) >>> shift);
+          y = 32'($signed(y) >>> shift);
+        end
         if (!chance(10)) begin
           scale = $sqrt(signed_value(x) ** 2 + signed_value(y) ** 2) / (Two31 - 1.0);
           if (scale > 1.0) begin
@@ -699,6 +706,10 @@ module tb_cordic;
       edge_add(32'hffff_ffff, 0, 32'h2000_0000);
       edge_add(1, 1, 32'ha000_0000);
       edge_add(32'h8000_0000, 0, 32'h8000_0000);
+      edge_add(1, 0, 32'h1555_5555);
+      edge_add(0, 32'hffff_ffff, 32'h5555_5555);
+      edge_add(3, 32'hffff_fffe, 32'h2000_0001);
+      edge_add(32'hffff_fff9, 5, 32'he38e_38e4);
       edge_send(rotate, 0);
     end
 
@@ -710,6 +721,8 @@ module tb_cordic;
       edge_add(32'h8000_0000, 0, 32'd1 << (log2n - 1));
       edge_add(diagonal, diagonal, (32'd1 << log2n) - 1);
       edge_add(32'h1234_5678, 32'h8765_4321, 32'hffff_f000 | (32'd1 << (log2n - 1)));
+      edge_add(1, 32'hffff_ffff, 32'd1);
+      edge_add(32'hffff_fffd, 2, (32'd1 << log2n) - 3);
       edge_send(NVP_ROT_VROTK, 4'(log2n));
     end
 

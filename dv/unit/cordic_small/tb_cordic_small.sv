@@ -11,7 +11,7 @@ module tb_cordic_small;
   localparam real Pi = 3.14159265358979323846;
   // 2^-27 of |v| at 32 bits is 2^-(Width-5) here, and a Q11 unit is 2^-11.
   localparam real RelativeLimit = 1.0 / 128.0;
-  localparam real UnitLimit = 2.0;
+  localparam real UnitLimit = 1.0;
 
   typedef struct {
     nvp_rot_e         func;
