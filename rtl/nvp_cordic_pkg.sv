@@ -25,7 +25,6 @@ package nvp_cordic_pkg;
 
   // Gain compensation terms, (a >> shift) added or subtracted
   localparam int unsigned NVP_CORDIC_GAIN_TERMS = 13;
-  localparam int unsigned NVP_CORDIC_GAIN_SPLIT = 7;
   localparam logic [NVP_CORDIC_GAIN_TERMS-1:0][5:0] NVP_CORDIC_CIRC_SHIFT = {
     6'd34, 6'd29, 6'd27, 6'd25, 6'd23, 6'd20, 6'd16, 6'd14, 6'd12, 6'd9, 6'd6, 6'd3, 6'd1
   };
@@ -112,6 +111,28 @@ package nvp_cordic_pkg;
 
   function automatic int unsigned nvp_cordic_latency(int unsigned width);
     return NVP_CORDIC_PRE_STAGES + nvp_cordic_iter_stages(width) + NVP_CORDIC_POST_STAGES;
+  endfunction
+
+  // Carry-save tree: every group of three rows becomes two
+  function automatic int unsigned nvp_cordic_carry_save_rows(int unsigned rows, int unsigned level);
+    int unsigned count;
+    count = rows;
+    for (int unsigned step = 0; step < level; step++) begin
+      count = count - count / 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned nvp_cordic_carry_save_levels(int unsigned rows);
+    int unsigned count;
+    int unsigned level;
+    count = rows;
+    level = 0;
+    while (count > 2) begin
+      count = count - count / 3;
+      level++;
+    end
+    return level;
   endfunction
 
   // Constants at a reduced width are the full-width ones rounded once more.

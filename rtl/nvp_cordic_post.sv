@@ -31,7 +31,7 @@ module nvp_cordic_post
   localparam int unsigned Fraction = Width + Guard - 1;
   localparam int unsigned SumW = InnerW + 4;
   localparam int unsigned Terms = NVP_CORDIC_GAIN_TERMS;
-  localparam int unsigned Split = NVP_CORDIC_GAIN_SPLIT;
+  localparam int unsigned Levels = nvp_cordic_carry_save_levels(Terms);
   localparam logic [SumW-1:0] Ln2 = SumW'(nvp_cordic_scaled(NVP_CORDIC_LN2, Width));
   localparam logic [InnerW-1:0] AtanSum = InnerW'(nvp_cordic_atan_sum(Width));
   localparam logic [SumW-1:0] SaturateHigh = SumW'({1'b0, {(Width - 1) {1'b1}}});
@@ -48,6 +48,8 @@ module nvp_cordic_post
   logic             [ SumW-1:0]           z_wide;
   logic             [Terms-1:0][SumW-1:0] x_terms;
   logic             [Terms-1:0][SumW-1:0] y_terms;
+  logic             [Terms-1:0][SumW-1:0] x_rows           [Levels+1];
+  logic             [Terms-1:0][SumW-1:0] y_rows           [Levels+1];
   sum_pair_t                              x_gain;
   sum_pair_t                              y_gain;
   logic             [ SumW-1:0]           ln2_multiple;
@@ -87,6 +89,11 @@ module nvp_cordic_post
   logic             [Width-1:0]           second_result;
   logic                                   saturated;
 
+  function automatic logic [SumW-1:0] carries(logic [SumW-1:0] a, logic [SumW-1:0] b,
+                                              logic [SumW-1:0] c);
+    return ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
   assign x_wide = SumW'($signed(x_i));
   assign y_wide = SumW'($signed(y_i));
   assign z_wide = SumW'($signed(z_i));
@@ -122,19 +129,45 @@ module nvp_cordic_post
     end
   end
 
-  always_comb begin
-    x_gain = '0;
-    y_gain = '0;
-    for (int unsigned term = 0; term < Terms; term++) begin
-      if (term < Split) begin
-        x_gain.low += x_terms[term];
-        y_gain.low += y_terms[term];
-      end else begin
-        x_gain.high += x_terms[term];
-        y_gain.high += y_terms[term];
+  assign x_rows[0] = x_terms;
+  assign y_rows[0] = y_terms;
+
+  // carry-save tree
+  // The terms are reduced to two rows by 3:2 compressors, and G2 adds the
+  // rows. A chain of carry-propagate adders here missed 15.6 ns at the slow
+  // corner.
+  for (genvar level = 0; level < Levels; level++) begin : g_level
+    localparam int unsigned Rows = nvp_cordic_carry_save_rows(Terms, level);
+    localparam int unsigned Groups = Rows / 3;
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      assign x_rows[level+1][2*group] = x_rows[level][3*group] ^ x_rows[level][3*group+1] ^
+          x_rows[level][3*group+2];
+      assign x_rows[level+1][2*group+1] = carries(
+          x_rows[level][3*group], x_rows[level][3*group+1], x_rows[level][3*group+2]
+      );
+      assign y_rows[level+1][2*group] = y_rows[level][3*group] ^ y_rows[level][3*group+1] ^
+          y_rows[level][3*group+2];
+      assign y_rows[level+1][2*group+1] = carries(
+          y_rows[level][3*group], y_rows[level][3*group+1], y_rows[level][3*group+2]
+      );
+    end
+
+    for (genvar row = 3 * Groups; row < Terms; row++) begin : g_pass
+      if (row < Rows) begin : g_row
+        assign x_rows[level+1][row-Groups] = x_rows[level][row];
+        assign y_rows[level+1][row-Groups] = y_rows[level][row];
+      end else begin : g_empty
+        assign x_rows[level+1][row-Groups] = '0;
+        assign y_rows[level+1][row-Groups] = '0;
       end
     end
   end
+
+  assign x_gain.low  = x_rows[Levels][0];
+  assign x_gain.high = x_rows[Levels][1];
+  assign y_gain.low  = y_rows[Levels][0];
+  assign y_gain.high = y_rows[Levels][1];
 
   always_comb begin
     ln2_multiple = '0;
