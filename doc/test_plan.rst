@@ -43,13 +43,13 @@ unit-lsu            Bank conflicts, one-bank strides, repeated indexed
                     addresses, circular wrap inside a group, store then load,
                     every check with its first failing lane, the AXI slot
 unit-cordic         Every rotator function against double-precision math: edge
-                    cases (zero vector, negative x, quadrant boundaries, k = 0
-                    and k = N/2 at every size, the largest diagonal that does
-                    not saturate, ln of the smallest input, exp limits,
-                    hyperbolic and linear domain limits), 100,000 random
-                    elements per function at full rate, write-grant
-                    backpressure, horizon holds, squash and reset in
-                    mid-stream
+                    cases (zero vector, tiny vectors, negative x, quadrant
+                    boundaries, k = 0 and k = N/2 at every size, the largest
+                    diagonal that does not saturate, ln of the smallest
+                    input, exp limits, hyperbolic and linear domain limits),
+                    100,000 random elements per function at full rate,
+                    write-grant backpressure, horizon holds, squash and reset
+                    in mid-stream
 unit-cordic_small   One rotator at 12 bits: every angle for VCROT and VROTA and
                     every index of every size for VROTK, with random stalls
 fir                 The Q31 FIR end to end, bit-exact, with its utilization
