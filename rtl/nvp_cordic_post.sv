@@ -1,8 +1,8 @@
 // Rotator output stages: gain compensation, rounding and saturation
 //
-// The first stage adds the shifted copies of x and y that take out the
-// circular or hyperbolic gain, in two halves, or picks the raw value that an
-// uncompensated result needs. The second stage finishes the sums, the third
+// The first stage compresses the shifted copies of x and y that take out the
+// circular or hyperbolic gain to two rows each, or picks the raw value that an
+// uncompensated result needs. The second stage adds the rows, the third
 // shifts to the output format and the fourth rounds half up, saturates and
 // puts in the fixed results of VLN and VEXP outside their domains.
 `include "nvp_assert.svh"
