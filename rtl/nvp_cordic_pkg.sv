@@ -25,7 +25,6 @@ package nvp_cordic_pkg;
 
   // Gain compensation terms, (a >> shift) added or subtracted
   localparam int unsigned NVP_CORDIC_GAIN_TERMS = 13;
-  localparam int unsigned NVP_CORDIC_GAIN_SPLIT = 7;
   localparam logic [NVP_CORDIC_GAIN_TERMS-1:0][5:0] NVP_CORDIC_CIRC_SHIFT = {
     6'd34, 6'd29, 6'd27, 6'd25, 6'd23, 6'd20, 6'd16, 6'd14, 6'd12, 6'd9, 6'd6, 6'd3, 6'd1
   };
@@ -114,6 +113,28 @@ package nvp_cordic_pkg;
     return NVP_CORDIC_PRE_STAGES + nvp_cordic_iter_stages(width) + NVP_CORDIC_POST_STAGES;
   endfunction
 
+  // Carry-save tree: every group of three rows becomes two
+  function automatic int unsigned nvp_cordic_carry_save_rows(int unsigned rows, int unsigned level);
+    int unsigned count;
+    count = rows;
+    for (int unsigned step = 0; step < level; step++) begin
+      count = count - count / 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned nvp_cordic_carry_save_levels(int unsigned rows);
+    int unsigned count;
+    int unsigned level;
+    count = rows;
+    level = 0;
+    while (count > 2) begin
+      count = count - count / 3;
+      level++;
+    end
+    return level;
+  endfunction
+
   // Constants at a reduced width are the full-width ones rounded once more.
   function automatic logic [39:0] nvp_cordic_scaled(logic [39:0] full, int unsigned width);
     if (width >= NVP_CORDIC_WIDTH) begin
@@ -150,6 +171,11 @@ package nvp_cordic_pkg;
 
   function automatic logic nvp_cordic_vectoring(nvp_rot_e func);
     return func inside {NVP_ROT_VMAGPH, NVP_ROT_VLN, NVP_ROT_VCVEC, NVP_ROT_VHVEC, NVP_ROT_VLVEC};
+  endfunction
+
+  // Circular rotations by index or angle
+  function automatic logic nvp_cordic_rotating(nvp_rot_e func);
+    return func inside {NVP_ROT_VROTK, NVP_ROT_VROTA, NVP_ROT_VCROT};
   endfunction
 
 endpackage

@@ -1,8 +1,8 @@
 // Rotator output stages: gain compensation, rounding and saturation
 //
-// The first stage adds the shifted copies of x and y that take out the
-// circular or hyperbolic gain, in two halves, or picks the raw value that an
-// uncompensated result needs. The second stage finishes the sums, the third
+// The first stage compresses the shifted copies of x and y that take out the
+// circular or hyperbolic gain to two rows each, or picks the raw value that an
+// uncompensated result needs. The second stage adds the rows, the third
 // shifts to the output format and the fourth rounds half up, saturates and
 // puts in the fixed results of VLN and VEXP outside their domains.
 `include "nvp_assert.svh"
@@ -31,7 +31,7 @@ module nvp_cordic_post
   localparam int unsigned Fraction = Width + Guard - 1;
   localparam int unsigned SumW = InnerW + 4;
   localparam int unsigned Terms = NVP_CORDIC_GAIN_TERMS;
-  localparam int unsigned Split = NVP_CORDIC_GAIN_SPLIT;
+  localparam int unsigned Levels = nvp_cordic_carry_save_levels(Terms);
   localparam logic [SumW-1:0] Ln2 = SumW'(nvp_cordic_scaled(NVP_CORDIC_LN2, Width));
   localparam logic [InnerW-1:0] AtanSum = InnerW'(nvp_cordic_atan_sum(Width));
   localparam logic [SumW-1:0] SaturateHigh = SumW'({1'b0, {(Width - 1) {1'b1}}});
@@ -48,6 +48,8 @@ module nvp_cordic_post
   logic             [ SumW-1:0]           z_wide;
   logic             [Terms-1:0][SumW-1:0] x_terms;
   logic             [Terms-1:0][SumW-1:0] y_terms;
+  logic             [Terms-1:0][SumW-1:0] x_rows           [Levels+1];
+  logic             [Terms-1:0][SumW-1:0] y_rows           [Levels+1];
   sum_pair_t                              x_gain;
   sum_pair_t                              y_gain;
   logic             [ SumW-1:0]           ln2_multiple;
@@ -71,6 +73,7 @@ module nvp_cordic_post
   // shift stage
   logic             [ SumW-1:0]           first_shifted;
   logic             [      7:0]           first_shift;
+  logic             [      7:0]           second_shift;
   nvp_rot_e                               shift_func_q;
   logic                                   shift_special_q;
   logic             [ SumW-1:0]           first_shifted_q;
@@ -85,6 +88,11 @@ module nvp_cordic_post
   logic             [Width-1:0]           first_result;
   logic             [Width-1:0]           second_result;
   logic                                   saturated;
+
+  function automatic logic [SumW-1:0] carries(logic [SumW-1:0] a, logic [SumW-1:0] b,
+                                              logic [SumW-1:0] c);
+    return ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
 
   assign x_wide = SumW'($signed(x_i));
   assign y_wide = SumW'($signed(y_i));
@@ -121,19 +129,45 @@ module nvp_cordic_post
     end
   end
 
-  always_comb begin
-    x_gain = '0;
-    y_gain = '0;
-    for (int unsigned term = 0; term < Terms; term++) begin
-      if (term < Split) begin
-        x_gain.low += x_terms[term];
-        y_gain.low += y_terms[term];
-      end else begin
-        x_gain.high += x_terms[term];
-        y_gain.high += y_terms[term];
+  assign x_rows[0] = x_terms;
+  assign y_rows[0] = y_terms;
+
+  // carry-save tree
+  // The terms are reduced to two rows by 3:2 compressors, and G2 adds the
+  // rows. A chain of carry-propagate adders here missed 15.6 ns at the slow
+  // corner.
+  for (genvar level = 0; level < Levels; level++) begin : g_level
+    localparam int unsigned Rows = nvp_cordic_carry_save_rows(Terms, level);
+    localparam int unsigned Groups = Rows / 3;
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      assign x_rows[level+1][2*group] = x_rows[level][3*group] ^ x_rows[level][3*group+1] ^
+          x_rows[level][3*group+2];
+      assign x_rows[level+1][2*group+1] = carries(
+          x_rows[level][3*group], x_rows[level][3*group+1], x_rows[level][3*group+2]
+      );
+      assign y_rows[level+1][2*group] = y_rows[level][3*group] ^ y_rows[level][3*group+1] ^
+          y_rows[level][3*group+2];
+      assign y_rows[level+1][2*group+1] = carries(
+          y_rows[level][3*group], y_rows[level][3*group+1], y_rows[level][3*group+2]
+      );
+    end
+
+    for (genvar row = 3 * Groups; row < Terms; row++) begin : g_pass
+      if (row < Rows) begin : g_row
+        assign x_rows[level+1][row-Groups] = x_rows[level][row];
+        assign y_rows[level+1][row-Groups] = y_rows[level][row];
+      end else begin : g_empty
+        assign x_rows[level+1][row-Groups] = '0;
+        assign y_rows[level+1][row-Groups] = '0;
       end
     end
   end
+
+  assign x_gain.low  = x_rows[Levels][0];
+  assign x_gain.high = x_rows[Levels][1];
+  assign y_gain.low  = y_rows[Levels][0];
+  assign y_gain.high = y_rows[Levels][1];
 
   always_comb begin
     ln2_multiple = '0;
@@ -196,13 +230,22 @@ module nvp_cordic_post
   // output format
   // Results are shifted right by one bit less than the rounding needs, and
   // the round stage adds one and drops the last bit. The shift field undoes
-  // the normalization of the vectoring functions and holds q for VEXP.
+  // the normalization of the rotations and the vectoring functions and holds
+  // q for VEXP. The second result of a vectoring function is an angle or z,
+  // which was never normalized.
   always_comb begin
     unique case (sum_elem_q.func)
       NVP_ROT_VLN: first_shift = 8'(Fraction - Width + NVP_CORDIC_LOG_FRACTION_LOSS - 1);
       NVP_ROT_VMAGPH, NVP_ROT_VCVEC: first_shift = 8'(Guard) + 8'(sum_elem_q.shift);
       default: first_shift = 8'(Guard - 1) + 8'(sum_elem_q.shift);
     endcase
+  end
+
+  always_comb begin
+    second_shift = 8'(Guard - 1);
+    if (nvp_cordic_rotating(sum_elem_q.func)) begin
+      second_shift = 8'(Guard - 1) + 8'(sum_elem_q.shift);
+    end
   end
 
   always_comb begin
@@ -218,7 +261,7 @@ module nvp_cordic_post
       shift_func_q <= sum_elem_q.func;
       shift_special_q <= sum_elem_q.special;
       first_shifted_q <= first_shifted;
-      second_shifted_q <= SumW'($signed(second_sum_q) >>> (Guard - 1));
+      second_shifted_q <= SumW'($signed(second_sum_q) >>> second_shift);
     end
   end
 
