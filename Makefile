@@ -21,16 +21,26 @@ KNOWN_FAILURES := $(strip $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/nul
 .PHONY: all lint elab test units model-test fir-accuracy mutants clean
 all: lint elab test
 
-# Lint: Verilator -Wall on the simulation build, slang on it and on the
-# shipped build, where the SRAM macros are black boxes
+# Lint: Verilator -Wall and slang on the simulation build and on the shipped
+# build. Verilator reads the PDK's SRAM models in their functional view
+# (FUNCTIONAL, no specify blocks), slang takes them as black boxes.
 PDK_ROOT ?= /opt/pdk
 SRAM_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+SRAM_MODEL := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+MACRO_MODELS := $(SRAM_MODEL)/RM_IHPSG13_2P_64x32_c2.v \
+  $(SRAM_MODEL)/RM_IHPSG13_1P_1024x32_c2_bm_bist.v \
+  $(SRAM_MODEL)/RM_IHPSG13_1P_64x64_c2_bm_bist.v \
+  $(SRAM_MODEL)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+  $(SRAM_MODEL)/RM_IHPSG13_2P_core_behavioral_ideal.v
 MACRO_LIBS := $(SRAM_LIB)/RM_IHPSG13_2P_64x32_c2_typ_1p20V_25C.lib \
   $(SRAM_LIB)/RM_IHPSG13_1P_1024x32_c2_bm_bist_typ_1p20V_25C.lib \
   $(SRAM_LIB)/RM_IHPSG13_1P_64x64_c2_bm_bist_typ_1p20V_25C.lib
 
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/nvp_lint.vlt -f $(RTL_F) --top-module nvp_top
+	@for model in $(MACRO_MODELS); do [ -f $$model ] || { echo "missing $$model"; exit 1; }; done
+	$(VERILATOR) --lint-only -Wall -Irtl -DSYNTHESIS -DNVP_USE_MACROS -DFUNCTIONAL \
+	  rtl/nvp_lint.vlt rtl/nvp_lint_shipped.vlt -f $(RTL_F) $(MACRO_MODELS) --top-module nvp_top
 	$(SLANG) -q -Werror -f $(RTL_F) --top nvp_top
 	$(SLANG) -q -Werror -DSYNTHESIS -DNVP_USE_MACROS --ignore-unknown-modules -f $(RTL_F) --top nvp_top
 	@echo "lint clean"
