@@ -18,7 +18,7 @@ UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 # Tests that fail today, each listed with its reason in the README's known issues
 KNOWN_FAILURES := $(strip $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1))
 
-.PHONY: all lint elab test units model-test fir-accuracy mutants clean
+.PHONY: all lint elab test units model-test fir-accuracy mutants synth clean
 all: lint elab test
 
 # Lint: Verilator -Wall and slang on the simulation build and on the shipped
@@ -114,6 +114,35 @@ test:
 MUTANT_UNITS ?= cmdq loop issue trap vrf mac lsu tcm
 mutants:
 	bash dv/mutants/run.sh $(MUTANT_UNITS)
+
+# Synthesis of the shipped build by the OpenROAD flow, then timing by
+# OpenROAD's OpenSTA at the slow corner (outside CI). The flow writes under
+# build/orfs.
+FLOW_HOME ?= /opt/orfs/flow
+OPENROAD ?= openroad
+SYN_CONFIG := $(CURDIR)/syn/config.mk
+SYN_RESULTS := $(BUILD)/orfs/results/ihp-sg13g2/nvp/base
+SYN_REPORTS := $(BUILD)/synth
+STDCELL_SLOW_LIB := $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+STDCELL_LEFS := $(FLOW_HOME)/platforms/ihp-sg13g2/lef/sg13g2_tech.lef \
+  $(FLOW_HOME)/platforms/ihp-sg13g2/lef/sg13g2_stdcell.lef
+MACRO_LEFS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_2P_64x32_c2.lef \
+  $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_1P_1024x32_c2_bm_bist.lef \
+  $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_1P_64x64_c2_bm_bist.lef
+MACRO_SLOW_LIBS := $(SRAM_LIB)/RM_IHPSG13_2P_64x32_c2_slow_1p08V_125C.lib \
+  $(SRAM_LIB)/RM_IHPSG13_1P_1024x32_c2_bm_bist_slow_1p08V_125C.lib \
+  $(SRAM_LIB)/RM_IHPSG13_1P_64x64_c2_bm_bist_slow_1p08V_125C.lib
+
+synth:
+	@for file in $(STDCELL_SLOW_LIB) $(MACRO_SLOW_LIBS) $(STDCELL_LEFS) $(MACRO_LEFS); do \
+	  [ -f $$file ] || { echo "missing $$file"; exit 1; }; done
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=2 synth
+	@rm -rf $(SYN_REPORTS) && mkdir -p $(SYN_REPORTS)
+	NVP_NETLIST=$(SYN_RESULTS)/1_2_yosys.v NVP_SDC=syn/nvp.sdc NVP_REPORT_DIR=$(SYN_REPORTS) \
+	  NVP_SLOW_LIBS="$(STDCELL_SLOW_LIB) $(MACRO_SLOW_LIBS)" NVP_LEFS="$(STDCELL_LEFS) $(MACRO_LEFS)" \
+	  $(OPENROAD) -no_init -no_splash -exit syn/timing.tcl > $(SYN_REPORTS)/timing.log 2>&1 \
+	  || { tail -20 $(SYN_REPORTS)/timing.log; exit 1; }
+	$(PYTHON) syn/synth_report.py $(SYN_REPORTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,43 @@
+# OpenROAD flow configuration of nvp_top for IHP SG13G2, shared by synthesis and layout
+NVP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME = nvp_top
+export DESIGN_NICKNAME = nvp
+export PLATFORM = ihp-sg13g2
+
+# flow output under the worktree's build folder
+export WORK_HOME ?= $(NVP_ROOT)/build/orfs
+
+# sources in the order of rtl/nvp.f
+export VERILOG_FILES = $(addprefix $(NVP_ROOT)/,$(shell grep '^rtl/' $(NVP_ROOT)/rtl/nvp.f))
+export VERILOG_INCLUDE_DIRS = $(NVP_ROOT)/rtl
+export VERILOG_DEFINES = -D SYNTHESIS -D NVP_USE_MACROS
+export SDC_FILE = $(NVP_ROOT)/syn/nvp.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Units stay separate modules, so that timing and cell counts can be read per unit.
+export SYNTH_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = 1
+
+# SRAM macros
+PDK_ROOT ?= /opt/pdk
+NVP_SRAM := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+NVP_MACROS := RM_IHPSG13_1P_1024x32_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_2P_64x32_c2
+
+export ADDITIONAL_LEFS = $(foreach m,$(NVP_MACROS),$(NVP_SRAM)/lef/$(m).lef)
+export ADDITIONAL_GDS = $(foreach m,$(NVP_MACROS),$(NVP_SRAM)/gds/$(m).gds)
+export ADDITIONAL_LIBS = $(foreach m,$(NVP_MACROS),$(NVP_SRAM)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_TYP_LIBS = $(ADDITIONAL_LIBS)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(NVP_MACROS),$(NVP_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(NVP_MACROS),$(NVP_SRAM)/lib/$(m)_fast_1p32V_m55C.lib)
+
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+# The flow refuses inferred arrays over 4,096 bits, meant to catch RAMs left in
+# flops. The per-bank word queues of nvp_lsu_bankq (5,632 bits, eight writes a
+# cycle) and the effect records of nvp_loop_commit (4,128 bits) are flop
+# queues on purpose, so we raise the limit above them. The RAMs stay macros.
+export SYNTH_MEMORY_MAX_BITS = 6144

@@ -1,0 +1,41 @@
+# Timing constraints of nvp_top, one 64 MHz clock
+current_design nvp_top
+
+set clk_period 15.625
+create_clock -name clk -period $clk_period [get_ports clk_i]
+
+# Margin for skew and jitter, kept once the clock tree is built
+set_clock_uncertainty -setup 0.3 [get_clocks clk]
+set_clock_uncertainty -hold 0.1 [get_clocks clk]
+
+# Port budgets. The host logic on the far side of every synchronous port
+# gets a quarter of the period, and its flops launch no earlier than 0.2 ns
+# after the edge and need the same hold time.
+set io_max [expr {0.25 * $clk_period}]
+set io_min 0.2
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $io_min -clock clk $data_inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
+
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+set_load 0.01 [all_outputs]
+
+# rst_ni is asynchronous and reaches only the two-stage reset synchronizer.
+set_input_delay 0 -clock clk [get_ports rst_ni]
+set_false_path -from [get_ports rst_ni]
+
+# The synchronized reset reaches every flop's asynchronous clear through one
+# net that is not buffered until placement, so before placement we time data
+# pins only, and nothing through the synchronizer's output where the netlist
+# keeps that pin. Set NVP_TIME_RESET to 1 for layout, where the buffered reset
+# tree is timed as well.
+if {![info exists ::env(NVP_TIME_RESET)] || $::env(NVP_TIME_RESET) != 1} {
+  set_false_path -to [all_registers -async_pins]
+  set reset_out [get_pins -quiet u_reset_sync/rst_no]
+  if {[llength $reset_out] > 0} {
+    set_false_path -through $reset_out
+  }
+}

@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Summary of the make synth reports: worst slack, ten worst paths, cells per unit."""
+import re
+import sys
+from pathlib import Path
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def parse_summary(text):
+    values = {}
+    for line in text.splitlines():
+        match = re.fullmatch(r"(worst setup slack|total negative setup slack|worst hold slack) (-?\d+\.\d+)",
+                             line.strip())
+        if not match:
+            raise ReportError(f"unparsed summary line: {line!r}")
+        values[match.group(1)] = float(match.group(2))
+    for key in ("worst setup slack", "total negative setup slack", "worst hold slack"):
+        if key not in values:
+            raise ReportError(f"summary has no {key}")
+    return values
+
+
+def parse_paths(text):
+    paths = []
+    start = end = None
+    for line in text.splitlines():
+        if line.startswith("Startpoint:"):
+            start = line.split()[1]
+        elif line.startswith("Endpoint:"):
+            end = line.split()[1]
+        elif re.search(r"\bslack \((MET|VIOLATED)\)", line):
+            fields = line.split()
+            if start is None or end is None:
+                raise ReportError(f"slack without start and end point: {line!r}")
+            try:
+                slack = float(fields[0])
+            except ValueError:
+                raise ReportError(f"unparsed slack line: {line!r}") from None
+            paths.append((slack, start, end))
+            start = end = None
+    if not paths:
+        raise ReportError("no path in the setup report")
+    if start is not None or end is not None:
+        raise ReportError("a path in the setup report has no slack line")
+    return paths
+
+
+def parse_units(text):
+    units = []
+    for line in text.splitlines():
+        match = re.fullmatch(r"unit (\S+) cells (\d+) macros (\d+)", line.strip())
+        if not match:
+            raise ReportError(f"unparsed unit line: {line!r}")
+        units.append((match.group(1), int(match.group(2)), int(match.group(3))))
+    if not units:
+        raise ReportError("no unit in the cell count report")
+    return units
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: synth_report.py REPORT_DIR", file=sys.stderr)
+        return 2
+    report_dir = Path(sys.argv[1])
+    try:
+        summary = parse_summary(read(report_dir / "summary.rpt"))
+        paths = parse_paths(read(report_dir / "setup_paths.rpt"))
+        units = parse_units(read(report_dir / "units.rpt"))
+        constraint_lines = [line for line in read(report_dir / "check_setup.rpt").splitlines() if line.strip()]
+    except ReportError as error:
+        print(f"FAIL synth: {error}")
+        return 1
+
+    worst = summary["worst setup slack"]
+    print(f"worst setup slack {worst:.3f} ns at the slow corner, 64 MHz, after gain buffering")
+    print(f"total negative setup slack {summary['total negative setup slack']:.3f} ns")
+    print(f"worst hold slack {summary['worst hold slack']:.3f} ns (before the clock tree)")
+    print()
+    print("worst setup paths")
+    for slack, start, end in paths:
+        print(f"  {slack:8.3f}  {start} -> {end}")
+    print()
+    print(f"{'unit':<10} {'cells':>8} {'macros':>7}")
+    for name, cells, macros in units:
+        print(f"{name:<10} {cells:>8} {macros:>7}")
+    print(f"{'total':<10} {sum(u[1] for u in units):>8} {sum(u[2] for u in units):>7}")
+    print()
+    if constraint_lines:
+        print("constraint check")
+        for line in constraint_lines:
+            print(f"  {line}")
+    else:
+        print("constraint check clean")
+
+    if worst < 0:
+        print("FAIL synth: setup slack is negative")
+        return 1
+    print("PASS synth")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
