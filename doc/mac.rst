@@ -268,7 +268,8 @@ Limitations
 - The M2 queue adds four entries of 125 bits to each lane, about 4,000 flops
   in all.
 - AC (entry select and 80-bit add) and RS (80-bit shifter, increment and
-  saturation) are the longest paths. A rough single-lane synthesis at the
-  slow corner, without buffering, put them about 2 ns over the 15.6 ns period,
-  mostly in unbuffered high-fanout select nets. This has not yet been through
-  the full flow.
+  saturation) were expected to be the longest paths, about 2 ns over the
+  15.6 ns period by a rough single-lane estimate without buffering. In
+  ``make synth``, whose nets are buffered by gain before timing, no path of
+  the unit is among the ten worst of the design (+0.88 ns and up at the slow
+  corner). Layout has not been run.

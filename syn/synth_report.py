@@ -89,10 +89,10 @@ def main():
     for slack, start, end in paths:
         print(f"  {slack:8.3f}  {start} -> {end}")
     print()
-    print(f"{'unit':<10} {'cells':>8} {'macros':>7}")
+    print(f"{'unit':<14} {'cells':>8} {'macros':>7}")
     for name, cells, macros in units:
-        print(f"{name:<10} {cells:>8} {macros:>7}")
-    print(f"{'total':<10} {sum(u[1] for u in units):>8} {sum(u[2] for u in units):>7}")
+        print(f"{name:<14} {cells:>8} {macros:>7}")
+    print(f"{'total':<14} {sum(u[1] for u in units):>8} {sum(u[2] for u in units):>7}")
     print()
     if constraint_lines:
         print("constraint check")

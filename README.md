@@ -46,7 +46,7 @@ Documents:
 | `dv/model/` | The C++ reference model and its self-test |
 | `dv/programs/` | Instruction encoder, FIR, directed and random programs, FIR accuracy script |
 | `dv/mutants/` | The mutant table and the scripts that draw and run it |
-| `syn/` | Yosys elaboration script |
+| `syn/` | Yosys elaboration script, OpenROAD flow configuration, timing constraints, timing and report scripts |
 | `sw/` | Register header |
 | `doc/` | Specification, architecture, design review, test plan, unit notes |
 
@@ -57,12 +57,23 @@ make lint      # Verilator -Wall and slang on the shipped build
 make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test      # unit and top-level tests; closes with "N passed, N failed"
 make mutants   # the mutant table (dv/mutants/mutants.tsv) against the unit tests
+make synth     # synthesis for IHP SG13G2 and timing at the slow corner (not in CI)
 ```
 
 `bash .ci/run` installs what these use (numpy and scipy into `build/venv`) and
 runs lint, elab, mutants and test. The full run took 10 to 15 minutes on
 eight cores. The EDA tools (Verilator 5.052, slang, Yosys with
 read_slang) are taken from the machine.
+
+`make synth` runs the synthesis step of the OpenROAD flow scripts (from
+`FLOW_HOME`, default `/opt/orfs/flow`) on the shipped build, with the SRAM
+macros taken from `PDK_ROOT`. It uses `syn/config.mk` and `syn/nvp.sdc`,
+which layout will use as well, and writes everything under `build/orfs` and
+`build/synth`. OpenROAD then times the netlist at the slow corner (1.08 V,
+125 C) and `syn/synth_report.py` prints the worst setup slack, the ten worst
+paths and the cells and macros of each unit. The target fails when a report
+is missing or cannot be read, and when the setup slack is negative.
+Synthesis alone took 33 minutes on a shared eight-core machine.
 
 ## Features that work
 
@@ -95,6 +106,8 @@ read_slang) are taken from the machine.
 | Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
 | Unit, top-level and model tests | 39 passed, 0 failed | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
+| Cells of the shipped build after synthesis for IHP SG13G2 | 683,165 standard cells and 67 SRAM macros | none | `make synth` |
+| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +0.88 ns | 0 ns or more | `make synth` |
 
 ## Known issues
 
@@ -116,13 +129,17 @@ not built yet.
 - Mutant M05 (a loop bound in the scoreboard read one bit past the end of
   its input) survives and is waived. The extra read is X, so the mutant cannot
   change anything in simulation. It has not been proved equivalent with eqy.
-- Coverage, formal proofs, synthesis, timing and layout have not been run.
-  A rough single-lane timing estimate, made by hand and not by a make target,
-  found the MAC's accumulate and round stages over the 15.6 ns period.
-- Verilator ``-Wall`` lints the simulation build only. The PDK's macro models
-  do not lint cleanly, so the shipped build with the macros is linted by slang
-  (macros as unknown modules) and elaborated by Yosys (macros as Liberty black
-  boxes).
+- Coverage, formal proofs and layout have not been run.
+- The timing of `make synth` has no wires, ideal clocks and nets buffered by
+  gain, so its setup slack of +0.88 ns is optimistic and will shrink in
+  layout. The ten worst paths all start at the commit horizon in nvp_trap and
+  run through nvp_lsu, nvp_vrf's read arbiter and nvp_issue's dispatch state.
+  Hold slack is -0.47 ns before the clock tree is built and is left to the
+  layout flow's hold repair.
+- nvp_lsu synthesizes to 322,455 cells, most of them in the per-bank word
+  queues (nvp_lsu_bankq, 172,559) and the return path (nvp_lsu_return,
+  109,239), so the whole design is far past the size that routes in a
+  working day and layout has to be done unit by unit or at reduced sizes.
 - The unit testbench of nvp_loop and its model have the same author. The
   top-level model was written from the specification alone.
 - The loop sequencer loses one cycle each time a filling pass branches back
