@@ -17,7 +17,8 @@ export SDC_FILE = $(NVP_ROOT)/syn/nvp.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# Units stay separate modules, so that timing and cell counts can be read per unit.
+# Units stay separate modules, so that cells can be counted per unit. The nets
+# between them are left unbuffered, which syn/timing.tcl repairs before timing.
 export SYNTH_HIERARCHICAL = 1
 export OPENROAD_HIERARCHICAL = 1
 
