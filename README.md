@@ -73,7 +73,8 @@ which layout will use as well, and writes everything under `build/orfs` and
 125 C) and `syn/synth_report.py` prints the worst setup slack, the ten worst
 paths and the cells and macros of each unit. The target fails when a report
 is missing or cannot be read, and when the setup slack is negative.
-Synthesis alone took 33 minutes on a shared eight-core machine.
+The whole target took 50 minutes on a shared eight-core machine, most of it
+in synthesis.
 
 ## Features that work
 
