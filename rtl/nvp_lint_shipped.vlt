@@ -8,7 +8,8 @@ lint_off -rule UNUSEDPARAM -file "*/sg13g2_sram/verilog/*"
 lint_off -rule WIDTHTRUNC -file "*/sg13g2_sram/verilog/*"
 lint_off -rule DECLFILENAME -file "*/sg13g2_sram/verilog/*"
 lint_off -rule EOFNEWLINE -file "*/sg13g2_sram/verilog/*"
-// The shipped build leaves out the assertions, so signals read only by them
-// look unused. The simulation build is linted with the assertions in, and it
-// still reports every signal that nothing reads.
+// The shipped build leaves out the assertions, so signals and parameters read
+// only by them look unused. The simulation build is linted with the assertions
+// in, and it still reports every signal and parameter that nothing reads.
 lint_off -rule UNUSEDSIGNAL -file "*/nvp_*.sv"
+lint_off -rule UNUSEDPARAM -file "*/nvp_*.sv"
