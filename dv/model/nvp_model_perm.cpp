@@ -38,6 +38,20 @@ uint32_t reduce_sum(UnitState& state, const Vector& source, uint32_t length, int
   return (static_cast<uint32_t>(sum) & mask) << lo;
 }
 
+// Signed maximum or minimum of one 32-bit or 16-bit field over the vector
+uint32_t reduce_extreme(const Vector& source, uint32_t length, int lo, int width, bool largest) {
+  auto field = [&](uint32_t i) -> int32_t {
+    const uint32_t value = source[i] >> lo;
+    return width == 16 ? static_cast<int16_t>(value) : static_cast<int32_t>(value);
+  };
+  int32_t best = field(0);
+  for (uint32_t i = 1; i < length; ++i) {
+    best = largest ? std::max(best, field(i)) : std::min(best, field(i));
+  }
+  const uint32_t mask = width == 32 ? 0xffffffffu : 0xffffu;
+  return (static_cast<uint32_t>(best) & mask) << lo;
+}
+
 }  // namespace
 
 void run_permute(UnitState& state, const Command& command) {
@@ -83,12 +97,12 @@ void run_permute(UnitState& state, const Command& command) {
     }
     case kVredmax:
     case kVredmin: {
-      int32_t best = static_cast<int32_t>(first[0]);
-      for (uint32_t i = 1; i < length; ++i) {
-        const int32_t value = static_cast<int32_t>(first[i]);
-        best = func == kVredmax ? std::max(best, value) : std::min(best, value);
-      }
-      for (uint32_t i = 0; i < length; ++i) state.write(vd, i, static_cast<uint32_t>(best));
+      const bool largest = func == kVredmax;
+      const uint32_t extreme =
+          q15 ? reduce_extreme(first, length, 0, 16, largest) |
+                    reduce_extreme(first, length, 16, 16, largest)
+              : reduce_extreme(first, length, 0, 32, largest);
+      for (uint32_t i = 0; i < length; ++i) state.write(vd, i, extreme);
       break;
     }
     case kVzip:

@@ -101,7 +101,8 @@ void test_reductions() {
   run(model, {setvl(8), perm(kVredsum, 3, 1, 0, 0), setvl(6), perm(kVredmax, 4, 9, 0, 0),
               perm(kVredmin, 5, 9, 0, 0), setvl(2), perm(kVredsum, 6, 10, 0, 0, q15),
               perm(kVredsum, 7, 10, 0, 0, q15_wrap), setvl(3), perm(kVredsum, 8, 11, 0, 0, q15),
-              perm(kVredsum, 12, 11, 0, 0, q15_wrap)});
+              perm(kVredsum, 12, 11, 0, 0, q15_wrap), perm(kVredmax, 13, 11, 0, 0, q15),
+              perm(kVredmin, 14, 11, 0, 0, q15)});
   check_vector(model, 3, {108, 108, 108, 108, 108, 108, 108, 108, 0xdead0008}, "vredsum");
   check_vector(model, 4, {0x7ffffff0, 0x7ffffff0, 0x7ffffff0, 0x7ffffff0, 0x7ffffff0,
                           0x7ffffff0, 0xdead0006},
@@ -113,6 +114,8 @@ void test_reductions() {
   check_vector(model, 7, {0x80010007, 0x80010007}, "vredsum q15 wraps the high half");
   check_vector(model, 8, {0x80008000, 0x80008000, 0x80008000}, "vredsum q15 low half -2^15");
   check_vector(model, 12, {0x00018000, 0x00018000, 0x00018000}, "vredsum q15 wrap");
+  check_vector(model, 13, {0x00010001, 0x00010001, 0x00010001, 0xdead0003}, "vredmax q15 per half");
+  check_vector(model, 14, {0x80008000, 0x80008000, 0x80008000, 0xdead0003}, "vredmin q15 per half");
   check_eq(model.flag_bits(), kFlagSaturation, "q15 sum sets the saturation flag");
 
   // Q31 sums past full scale
@@ -131,14 +134,14 @@ void test_reductions() {
   check_eq(big.flag_bits(), kFlagSaturation, "saturated sum sets the flag");
 }
 
-// Q15 extremes over whole elements, sums per half
+// Q15 extremes and sums, each half on its own
 void test_q15_reductions() {
   Model model;
   const Program program = permute_q15_reductions();
   load_image(model, program);
   const std::vector<uint32_t> results = run(model, program.commands);
-  const std::vector<uint32_t> expected = {0x7fff8000, 0x00017fff, 0x7fffffff,
-                                          0x7fff8000, 0x80007fff, 0xffff7fff};
+  const std::vector<uint32_t> expected = {0x7fff7fff, 0x00018000, 0x7fffffff,
+                                          0x7fff7fff, 0x80008000, 0xffff7fff};
   check_eq(results.size(), expected.size(), "q15 reduction result count");
   for (size_t i = 0; i < results.size() && i < expected.size(); ++i) {
     check_eq(results[i], expected[i], "q15 reduction result " + std::to_string(i));
