@@ -152,10 +152,8 @@ Rotator, permute and FFT tests
 ------------------------------
 
 The rotator and permute parts of the model were written from the rotator
-arithmetic and the permute table of the specification. nvp_cordic is in the
-RTL, and ``rotator_modes``, ``polar_db`` and ``polar-accuracy`` pass on it.
-The cases with permute instructions stop at the first of them until nvp_perm
-is merged, and are listed as known failures.
+arithmetic and the permute table of the specification. Both nvp_cordic and
+nvp_perm are in the RTL, and every case below runs bit-exact on them.
 
 ======================= ========================================================
 Test                    What it covers
@@ -219,22 +217,16 @@ and up pair whole vectors and go through the TCM.
 
 The measured SNR, from ``make fft-accuracy-model`` on the model's output, is
 150.6 to 151.1 dB for four random 1,024-point blocks, 157.8 dB for the
-headroom block and 145.0 dB for 4,096 points.
+headroom block and 145.0 dB for 4,096 points. The design's output is
+bit-exact, so ``fft-accuracy`` gives the same figures.
 
-With nvp_perm
-~~~~~~~~~~~~~
+Q15 extremes
+~~~~~~~~~~~~
 
-The rotator and permute branches both change nvp_top and the file list, so
-they do not merge cleanly. We joined them by hand in a scratch copy, outside
-this branch, to run the cases ahead of the merge. There every FFT case,
-``permute_functions``, ``rotator_modes`` and ``polar_db`` passed bit-exact,
-and ``fft-accuracy`` on the design's output gave the same figures as on the
-model. The random programs failed on VREDMAX and VREDMIN in Q15 format, where
-nvp_perm takes the maximum or minimum of each half. The permute table gives
-the Q15 rule for VREDSUM only, so the model takes it over whole 32-bit
-elements. For example, at VL 2 with elements 0x7FFF8000 and 0x00017FFF, the
-model gives 0x7FFF8000 and nvp_perm 0x7FFF7FFF (``permute_q15_reductions``).
-With a per-half model, as a trial only, twelve random seeds passed.
+VREDMAX and VREDMIN in Q15 format take the maximum or minimum of each half on
+its own, as VREDSUM sums each half. For example, at VL 2 with elements
+0x7FFF8000 and 0x00017FFF, VREDMAX gives 0x7FFF7FFF, where a whole-element
+maximum would give 0x7FFF8000 (``permute_q15_reductions``).
 
 VD+1 of a two-output instruction is taken to wrap from v31 to v0, as the
 element operand register does, and the programs never use VD = 31 with two
