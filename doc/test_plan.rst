@@ -164,13 +164,15 @@ model-test              Every permute function by hand-worked values (slides pas
                         VMVS results, a destination that is also a source). The
                         rotator constants and gain terms the specification
                         prints, VLN and VEXP outside their range, VCVEC of a zero
-                        vector, exact quadrant folding. The FFT, polar and random
-                        programs stay legal on 40 seeds
+                        vector, exact quadrant folding, VROTA of vectors of a few
+                        LSB against the exact rotation rounded. The FFT, polar
+                        and random programs stay legal on 40 seeds
 rotator-accuracy        The model's rotator against double precision, every mode
                         at full width on fixed seeds. VROTK at every twiddle size
                         and every index of 4,096, VROTA and VCROT (which must
-                        agree bit for bit) on random angles, all held to
-                        ``2^-27 |v| + 2^-30``. Magnitude and phase of VMAGPH and
+                        agree bit for bit) on random angles, a quarter of the
+                        vectors 1 to 4,096 LSB long, all held to
+                        ``2^-27 |v| + 2^-31``. Magnitude and phase of VMAGPH and
                         VCVEC held to 2^-24 of full scale. The other modes inside
                         their domains held to 2^-24 as a check of the model,
                         because the specification gives them no figure

@@ -122,9 +122,11 @@ class Element {
     return static_cast<uint32_t>(static_cast<int32_t>(value));
   }
 
+  // Small vectors are scaled up by 2^n first and shifted back as they are rounded
   void rotate(uint32_t angle, int32_t x, int32_t y, uint32_t& out_x, uint32_t& out_y) {
-    const int64_t x16 = 16 * int64_t{x};
-    const int64_t y16 = 16 * int64_t{y};
+    const int n = normal_shift(x, y);
+    const int64_t x16 = 16 * (int64_t{x} << n);
+    const int64_t y16 = 16 * (int64_t{y} << n);
     Vector3 v{x16, y16, 16 * int64_t{angle & 0x3fffffff}};
     switch (angle >> 30) {
       case 1:
@@ -143,8 +145,8 @@ class Element {
         break;
     }
     v = iterate(v, kCircular, false);
-    out_x = saturate(round_shift(circular_gain(v.x), 4));
-    out_y = saturate(round_shift(circular_gain(v.y), 4));
+    out_x = saturate(round_shift(circular_gain(v.x), 4 + n));
+    out_y = saturate(round_shift(circular_gain(v.y), 4 + n));
   }
 
   void circular_vector(int32_t x, int32_t y, uint32_t z, uint32_t& magnitude, uint32_t& angle) {

@@ -108,11 +108,20 @@ void point(std::mt19937& random, uint32_t& x, uint32_t& y, double limit = 1.0) {
   y = static_cast<uint32_t>(static_cast<int32_t>(std::lround(radius * std::sin(phase) * kScale)));
 }
 
+// A vector of 1 to 4,096 LSB, log-uniform in magnitude, where the scaling by 2^n matters
+void small_point(std::mt19937& random, uint32_t& x, uint32_t& y) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const double radius = std::pow(4096.0, unit(random));
+  const double phase = kTwoPi * unit(random);
+  x = static_cast<uint32_t>(static_cast<int32_t>(std::lround(radius * std::cos(phase))));
+  y = static_cast<uint32_t>(static_cast<int32_t>(std::lround(radius * std::sin(phase))));
+}
+
 uint32_t q31_bits(double value) {
   return static_cast<uint32_t>(static_cast<int32_t>(std::lround(value * kScale)));
 }
 
-// Rotation by index and by angle: 2^-27 |v| + 2^-30 per component
+// Rotation by index and by angle: 2^-27 |v| + 2^-31 per component
 void check_rotation(Accuracy& accuracy, const Operands& in, const std::vector<double>& turns,
                     const std::vector<uint32_t>& first, const std::vector<uint32_t>& second) {
   for (size_t i = 0; i < in.x.size(); ++i) {
@@ -121,7 +130,7 @@ void check_rotation(Accuracy& accuracy, const Operands& in, const std::vector<do
     const double angle = kTwoPi * turns[i];
     const double exact_x = x * std::cos(angle) - y * std::sin(angle);
     const double exact_y = x * std::sin(angle) + y * std::cos(angle);
-    const double allowed = std::ldexp(std::hypot(x, y), 4) + 2.0;
+    const double allowed = std::ldexp(std::hypot(x, y), 4) + 1.0;
     const double error = std::max(std::fabs(q31(first[i]) - exact_x),
                                   std::fabs(q31(second[i]) - exact_y)) * kScale;
     accuracy.add(error, allowed);
@@ -144,7 +153,11 @@ void test_accuracy() {
       const uint32_t count = log2n == 12 ? 8192 : 1024;
       for (uint32_t i = 0; i < count; ++i) {
         uint32_t x, y;
-        point(random, x, y);
+        if (i % 4 == 3) {
+          small_point(random, x, y);
+        } else {
+          point(random, x, y);
+        }
         const uint32_t k = log2n == 12 ? i % 4096 : static_cast<uint32_t>(random());
         in.x.push_back(x);
         in.y.push_back(y);
@@ -169,7 +182,11 @@ void test_accuracy() {
     std::vector<double> turns;
     for (int i = 0; i < 16384; ++i) {
       uint32_t x, y;
-      point(random, x, y);
+      if (i % 4 == 3) {
+        small_point(random, x, y);
+      } else {
+        point(random, x, y);
+      }
       const uint32_t angle = i < 64 ? static_cast<uint32_t>(i) << 26 : static_cast<uint32_t>(random());
       in.x.push_back(x);
       in.y.push_back(y);

@@ -161,11 +161,40 @@ void test_special_values() {
         "VROTA half a turn");
 }
 
+// Small vectors are scaled up before the iterations, so a rotation of a few LSB
+// comes out as the exact rotation rounded to the nearest LSB
+void test_small_rotations() {
+  const int32_t xs[] = {1, 3, -7, 0, 100, -1, 2, -3};
+  const int32_t ys[] = {0, 5, 2, -1, -37, -1, 1, 4};
+  const uint32_t angles[] = {0x20000000, 0x50000000, 0xd0000000, 0x9e000000};
+  const double two_pi = 6.283185307179586476925;
+  for (uint32_t angle : angles) {
+    Model model;
+    for (int i = 0; i < 8; ++i) {
+      model.set_vreg(1, i, static_cast<uint32_t>(xs[i]));
+      model.set_vreg(2, i, static_cast<uint32_t>(ys[i]));
+    }
+    run(model, {setvl(8), rot(kVrota, 4, 1, 2, 0, kSrcScalar, angle)});
+    const double t = two_pi * angle / 4294967296.0;
+    for (int i = 0; i < 8; ++i) {
+      const double exact_x = xs[i] * std::cos(t) - ys[i] * std::sin(t);
+      const double exact_y = xs[i] * std::sin(t) + ys[i] * std::cos(t);
+      char what[80];
+      std::snprintf(what, sizeof what, "VROTA of (%d, %d) by 0x%08x", xs[i], ys[i], angle);
+      check_eq(model.vreg(4, i), static_cast<uint32_t>(std::lround(exact_x)),
+               std::string(what) + " x");
+      check_eq(model.vreg(5, i), static_cast<uint32_t>(std::lround(exact_y)),
+               std::string(what) + " y");
+    }
+  }
+}
+
 }  // namespace
 
 int test_rotator(const std::string& folder) {
   test_constants();
   test_special_values();
+  test_small_rotations();
   test_programs(folder);
   test_random_vector();
   std::printf("rotator: %d checks, %d failures\n", checks, failures);
