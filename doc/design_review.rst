@@ -55,7 +55,7 @@ test does not exist yet says so.
      - Medium
      - A rotator that only meets 2^-24 gives a 1,024-point FFT 113 to 117 dB
      - Rotation by index must reach 2^-27 of the input magnitude
-     - ``unit-cordic`` and ``unit-cordic_small``: every rotation within 2^-27 of the input magnitude plus 2^-30. ``rotator-accuracy``: the model's VROTK and VROTA stay within ``2^-27 |v| + 2^-30`` (worst 2.66 x 2^-31). ``fft-accuracy-model``: 150.6 to 151.1 dB at 1,024 points on four seeds. ``rotator_modes`` and ``polar_db`` pass bit-exact on nvp_cordic. The FFT cases and ``fft-accuracy`` on the design's output fail until nvp_perm is merged. In a scratch join of the rotator and permute branches (test plan, "With nvp_perm") they passed bit-exact with the same SNR
+     - ``unit-cordic`` and ``unit-cordic_small``: every rotation within 2^-27 of the input magnitude plus 2^-31. ``rotator-accuracy``: the model's VROTK and VROTA stay within ``2^-27 |v| + 2^-31``, vectors of a few LSB included (worst 0.50 of the bound). ``fft-accuracy``: 150.9 to 151.2 dB at 1,024 points on three seeds, bit-exact to the model. ``rotator_modes``, ``rotator_small_vectors``, ``polar_db`` and the FFT cases pass bit-exact on nvp_cordic and nvp_perm
    * - R9
      - Medium
      - A binary32 stream beside a MAC stream needs five reads per cycle

@@ -180,6 +180,9 @@ rotator_modes           Every rotator mode from registers and with z from S0, at
                         VL 64 and 13, edge and small operands, outputs stored right
                         behind their instruction, a chain of rotator results
                         and destinations on their own sources
+rotator_small_vectors   VROTK, VROTA and VCROT on vectors 0 to 2^13 LSB long and
+                        on edge vectors (zero, -1, full-scale corners), at VL 64
+                        and 13, with angles on the quadrant boundaries
 permute_functions       Every permute function at VL 64, 24 and 6, with scalar
                         amounts, saturating and wrapping sums in both formats,
                         VMVS results, VBFLY at every distance and back, and
@@ -218,7 +221,7 @@ extra halving before stage 2, the first with a twiddle of 1/8 turn. Stages 6
 and up pair whole vectors and go through the TCM.
 
 The measured SNR, from ``make fft-accuracy-model`` on the model's output, is
-150.6 to 151.1 dB for four random 1,024-point blocks, 157.8 dB for the
+150.8 to 151.2 dB for four random 1,024-point blocks, 157.7 dB for the
 headroom block and 145.0 dB for 4,096 points. The design's output is
 bit-exact, so ``fft-accuracy`` gives the same figures.
 

@@ -65,7 +65,7 @@ void test_programs(const std::string& folder) {
     write_fft_files(folder, data, [&model](uint32_t word) { return model.tcm(word); });
   }
 
-  for (const Program& program : {rotator_modes(), permute_functions()}) {
+  for (const Program& program : {rotator_modes(), rotator_small_vectors(), permute_functions()}) {
     Model model;
     run_program(model, program);
     check(!model.stopped(), program.name + " runs");

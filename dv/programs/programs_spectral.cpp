@@ -316,6 +316,46 @@ Program rotator_modes() {
   return p;
 }
 
+Program rotator_small_vectors() {
+  Program p;
+  p.name = "rotator_small_vectors";
+  static const int32_t edges[][2] = {
+      {0, 0}, {0, -1}, {-1, 0}, {-1, -1}, {1, 0}, {0, 1}, {1, -1}, {-2, 1},
+      {INT32_MIN, 0}, {0, INT32_MIN}, {INT32_MIN, INT32_MIN}, {INT32_MAX, INT32_MIN},
+      {INT32_MAX, INT32_MAX}, {0x40000000, 0}, {0, 0x3fffffff}, {-3, 0x7ff}};
+  static const uint32_t angles[] = {0,          0x40000000, 0x80000000, 0xc0000000,
+                                    0xffffffff, 0x20000000, 0x00000001, 0x9e3779b9};
+  std::mt19937 random(77);
+  for (uint32_t i = 0; i < kElems; ++i) {
+    int32_t x = edges[i % 16][0];
+    int32_t y = edges[i % 16][1];
+
+    // Both parts shifted alike, so the vector is 0 to 2^13 LSB long
+    if (i >= 16) {
+      const int shift = 18 + static_cast<int>(random() % 14);
+      x = static_cast<int32_t>(random()) >> shift;
+      y = static_cast<int32_t>(random()) >> shift;
+    }
+    const uint32_t z = i < 8 ? angles[i] : static_cast<uint32_t>(random());
+    p.vreg_init.push_back({1, i, static_cast<uint32_t>(x)});
+    p.vreg_init.push_back({2, i, static_cast<uint32_t>(y)});
+    p.vreg_init.push_back({3, i, z});
+  }
+
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(vrotk(8, 1, 2, 3, 3));
+  c.push_back(vrotk(10, 1, 2, 3, 12));
+  c.push_back(rot(kVrota, 12, 1, 2, 3));
+  c.push_back(rot(kVcrot, 14, 1, 2, 3));
+  c.push_back(vrotk_scalar(16, 1, 2, 0x5a5, 11));
+  c.push_back(setvl(13));
+  c.push_back(rot(kVrota, 18, 1, 2, 0, kSrcScalar, 0x2aaaaaab));
+  c.push_back(rot(kVcrot, 1, 1, 2, 3));
+  store_all(c, 1, 19, 0x18000);
+  return p;
+}
+
 Program permute_functions() {
   Program p;
   p.name = "permute_functions";

@@ -55,6 +55,8 @@ void write_polar_file(const std::string& folder, const PolarData& data,
 // Every rotator mode and every permute function on edge and random operands, with short
 // VL, scalar operands, chaining and destinations that overlap sources
 Program rotator_modes();
+// VROTK, VROTA and VCROT on vectors of a few LSB and on edge vectors
+Program rotator_small_vectors();
 Program permute_functions();
 // Q15 reductions, where the halves and the whole elements give different extremes
 Program permute_q15_reductions();

@@ -14,7 +14,7 @@ TOP_TESTS := fir biquad \
   fp_chain fp_modes_in_flight fp_element_operand fp_special_values fp_beside_mac fp_corners \
   fp_trap_overflow fp_trap_invalid \
   mixed_1 mixed_2 mixed_3 mixed_4 \
-  rotator_modes permute_functions permute_q15_reductions \
+  rotator_modes rotator_small_vectors permute_functions permute_q15_reductions \
   fft_1024_1 fft_1024_2 fft_1024_3 fft_1024_headroom fft_4096_1 polar_db \
   random_vector_1 random_vector_2 random_vector_3 random_vector_4
 

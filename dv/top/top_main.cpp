@@ -259,6 +259,9 @@ std::map<std::string, Case> cases() {
   all["rotator_modes"] = [](TopBench& bench, const Options&) {
     return run_program(bench, nvp::rotator_modes(), Traffic{15, 25});
   };
+  all["rotator_small_vectors"] = [](TopBench& bench, const Options&) {
+    return run_program(bench, nvp::rotator_small_vectors(), Traffic{15, 25});
+  };
   all["permute_functions"] = [](TopBench& bench, const Options&) {
     return run_program(bench, nvp::permute_functions(), Traffic{15, 25});
   };
