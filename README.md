@@ -96,7 +96,7 @@ read_slang) are taken from the machine.
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
 | Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
-| Unit, top-level and model tests | 39 passed, 0 failed | all pass | `make test` |
+| Unit, top-level and model tests | 74 passed, 0 failed, 2 known failures (fp_trap_overflow and fp_trap_invalid, trap taking) | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
 
 ## Known issues
@@ -104,16 +104,14 @@ read_slang) are taken from the machine.
 Each line is a test that fails, a target that is missed, or a feature that is
 not built yet.
 
-- nvp_fma and nvp_cordic are not built. Their instructions decode, but
-  dispatching one stops the unit.
 - Trap taking, resume, host interrupts (``irq_req_i`` is ignored), debug halt
   and ABORT are not built. A protection fault or watchpoint hit stops the unit
-  at the faulting load or store instead of trapping.
+  at the faulting load or store instead of trapping. The top-level cases
+  fp_trap_overflow and fp_trap_invalid fail, because the lanes below the trap
+  element in its group are never written.
 - The AXI4 slave is not built. Its ready and valid outputs are held low, and
   the testbench loads and reads the TCM through the RAM models.
 - The utilization counters are not built and read as 0.
-- The biquad kernel, the FFT and the mixed-format programs are not written,
-  because their units are not built.
 - Mutant M05 (a loop bound in the scoreboard read one bit past the end of
   its input) survives and is waived. The extra read is X, so the mutant cannot
   change anything in simulation. It has not been proved equivalent with eqy.
