@@ -34,7 +34,6 @@ Documents:
 - `doc/interface.rst`: ports, register map, instruction set, traps and limits
 - `doc/architecture.rst`: how the units fit together
 - `doc/design_review.rst`: faults found in the plan, their fixes and tests
-- `doc/tcm.rst`: the TCM banks, the AXI slot and the AXI slave
 - `sw/nvp_regs.h`: register header for host software
 
 ## Repository layout
@@ -47,7 +46,7 @@ Documents:
 | `dv/model/` | The C++ reference model and its self-test |
 | `dv/programs/` | Instruction encoder, FIR, directed and random programs, FIR accuracy script |
 | `dv/mutants/` | The mutant table and the scripts that draw and run it |
-| `syn/` | Yosys elaboration script, OpenROAD flow configuration, timing constraints, timing and report scripts |
+| `syn/` | Yosys elaboration script |
 | `sw/` | Register header |
 | `doc/` | Specification, architecture, design review, test plan, unit notes |
 
@@ -58,24 +57,12 @@ make lint      # Verilator -Wall and slang on the shipped build
 make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test      # unit and top-level tests; closes with "N passed, N failed"
 make mutants   # the mutant table (dv/mutants/mutants.tsv) against the unit tests
-make synth     # synthesis for IHP SG13G2 and timing at the slow corner (not in CI)
 ```
 
 `bash .ci/run` installs what these use (numpy and scipy into `build/venv`) and
 runs lint, elab, mutants and test. The full run took 10 to 15 minutes on
 eight cores. The EDA tools (Verilator 5.052, slang, Yosys with
 read_slang) are taken from the machine.
-
-`make synth` runs the synthesis step of the OpenROAD flow scripts (from
-`FLOW_HOME`, default `/opt/orfs/flow`) on the shipped build, with the SRAM
-macros taken from `PDK_ROOT`. It uses `syn/config.mk` and `syn/nvp.sdc`,
-which layout will use as well, and writes everything under `build/orfs` and
-`build/synth`. OpenROAD then times the netlist at the slow corner (1.08 V,
-125 C) and `syn/synth_report.py` prints the worst setup slack, the ten worst
-paths and the cells and macros of each unit. The target fails when a report
-is missing or cannot be read, and when the setup slack is negative.
-The whole target took 50 minutes on a shared eight-core machine, most of it
-in synthesis.
 
 ## Features that work
 
@@ -97,11 +84,9 @@ in synthesis.
 - Unit-stride, strided, circular and indexed loads and stores with whole-group
   checks, per-bank queues, store buffer and the 16-bank TCM with its AXI slot
   (nvp_lsu, nvp_tcm).
-- The AXI4 slave: INCR, WRAP and FIXED bursts of up to 256 beats, narrow
-  transfers with strobes, a read and a write burst in progress together, one
-  beat per cycle through 64-byte buffers in the AXI slot (nvp_tcm_axi).
-- Utilization counters for cycles, groups per unit and format, and dispatch
-  stalls by cause, with clear and freeze (nvp_count).
+- Slides with fill from a second vector, Q31 and Q15 reductions, complex
+  interleave, butterfly exchange at distances 1 to 32, moves, splat, element
+  insert and VMVS to the result port (nvp_perm).
 - A Q31 FIR with 256 taps on 64-sample blocks across 64 channels, bit-exact
   to the reference model.
 
@@ -110,45 +95,33 @@ in synthesis.
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
-| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, as the harness does not read the counters yet) |
-| AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
-| Unit, top-level and model tests | 41 passed, 0 failed | all pass | `make test` |
+| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
+| Unit, top-level and model tests | 74 passed, 0 failed, 2 known failures (fp_trap_overflow and fp_trap_invalid, trap taking) | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
-| Cells of the shipped build after synthesis for IHP SG13G2 | 683,165 standard cells and 67 SRAM macros | none | `make synth` |
-| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +0.88 ns | 0 ns or more | `make synth` |
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed, or a feature that is
 not built yet.
 
-- nvp_fma, nvp_cordic and nvp_perm are not built. Their instructions decode,
-  but dispatching one stops the unit.
 - Trap taking, resume, host interrupts (``irq_req_i`` is ignored), debug halt
   and ABORT are not built. A protection fault or watchpoint hit stops the unit
-  at the faulting load or store instead of trapping.
-- The top-level harness does not drive the AXI4 slave yet. It loads and reads
-  the TCM through the RAM models, so the slave is tested by `unit-tcm` only.
-- The binary32, rotator and permute counters (COUNT3 to COUNT5) stay at 0
-  until those units are built.
-- VMVS takes a result slot that is never filled, because the permute unit is
-  not built.
-- The biquad kernel, the FFT and the mixed-format programs are not written,
-  because their units are not built.
+  at the faulting load or store instead of trapping. The top-level cases
+  fp_trap_overflow and fp_trap_invalid fail, because the lanes below the trap
+  element in its group are never written.
+- The AXI4 slave is not built. Its ready and valid outputs are held low, and
+  the testbench loads and reads the TCM through the RAM models.
+- The utilization counters are not built and read as 0.
 - Mutant M05 (a loop bound in the scoreboard read one bit past the end of
   its input) survives and is waived. The extra read is X, so the mutant cannot
   change anything in simulation. It has not been proved equivalent with eqy.
-- Coverage, formal proofs and layout have not been run.
-- The timing of `make synth` has no wires, ideal clocks and nets buffered by
-  gain, so its setup slack of +0.88 ns is optimistic and will shrink in
-  layout. The ten worst paths all start at the commit horizon in nvp_trap and
-  run through nvp_lsu, nvp_vrf's read arbiter and nvp_issue's dispatch state.
-  Hold slack is -0.47 ns before the clock tree is built and is left to the
-  layout flow's hold repair.
-- nvp_lsu synthesizes to 322,455 cells, most of them in the per-bank word
-  queues (nvp_lsu_bankq, 172,559) and the return path (nvp_lsu_return,
-  109,239), so the whole design is far past the size that routes in a
-  working day and layout has to be done unit by unit or at reduced sizes.
+- Coverage, formal proofs, synthesis, timing and layout have not been run.
+  A rough single-lane timing estimate, made by hand and not by a make target,
+  found the MAC's accumulate and round stages over the 15.6 ns period.
+- Verilator ``-Wall`` lints the simulation build only. The PDK's macro models
+  do not lint cleanly, so the shipped build with the macros is linted by slang
+  (macros as unknown modules) and elaborated by Yosys (macros as Liberty black
+  boxes).
 - The unit testbench of nvp_loop and its model have the same author. The
   top-level model was written from the specification alone.
 - The loop sequencer loses one cycle each time a filling pass branches back
