@@ -60,7 +60,7 @@ units: $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/Vtb)
 -include dv/top/top.mk
 
 # Reference model self-test
-MODEL_SRC := dv/model/nvp_model.cpp dv/programs/programs.cpp dv/programs/random_program.cpp
+MODEL_SRC := dv/model/nvp_model.cpp dv/model/nvp_model_trap.cpp dv/programs/programs.cpp dv/programs/random_program.cpp
 $(BUILD)/model/test_model: $(MODEL_SRC) dv/model/test_model.cpp $(wildcard dv/model/*.h dv/programs/*.h)
 	@mkdir -p $(@D)
 	g++ -O2 -std=c++17 -Idv/model -Idv/programs $(MODEL_SRC) dv/model/test_model.cpp -o $@

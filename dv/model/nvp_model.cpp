@@ -1,14 +1,15 @@
 // Instruction-level reference model of Nyssa-VPU
 #include "nvp_model.h"
 
+#include "nvp_model_impl.h"
+
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 
 namespace nvp {
 
 namespace {
-
-using i128 = __int128;
 
 // Instruction word fields
 uint32_t field(uint64_t word, int lo, int width) {
@@ -33,18 +34,7 @@ constexpr uint32_t kVbfly = 7;
 
 enum Rounding { kFloor = 0, kHalfUp = 1, kHalfEven = 2, kTowardZero = 3 };
 
-struct Fields {
-  uint32_t unit, func, vd, vs1, vs2, vs3, ar, acc, src;
-  bool rnd_en;
-  uint32_t rnd;
-  bool sat_en, sat, postmod, wb;
-  uint32_t shift;
-  bool q15;
-  uint32_t amode;
-  bool circ;
-  uint32_t log2n;
-  uint32_t imm;
-};
+}  // namespace
 
 Fields decode(uint64_t word) {
   Fields f;
@@ -71,6 +61,8 @@ Fields decode(uint64_t word) {
   f.imm = field(word, 0, 7);
   return f;
 }
+
+namespace {
 
 bool mac_uses_b(uint32_t func) { return func != kVabs && func != kVrdacc; }
 
@@ -148,65 +140,6 @@ int32_t sext16(uint32_t value) { return static_cast<int16_t>(value & 0xffff); }
 
 }  // namespace
 
-struct Model::Impl {
-  struct Entry {
-    Command command;
-    bool rejected;
-  };
-
-  struct OpenBody {
-    size_t first;
-    size_t last;
-  };
-
-  // Command stream and static decode
-  std::vector<Entry> entries;
-  std::vector<OpenBody> decode_bodies;
-
-  // Sequencer
-  size_t pc = 0;
-  size_t base = 0;
-  uint32_t skip = 0;
-  std::array<LoopLevel, kLevels> loop{};
-  uint32_t fill = 0;
-  bool filling = false;
-
-  // Control state
-  std::array<Areg, kAregs> areg{};
-  uint32_t mode = 0;
-  uint32_t error = 0;
-  uint32_t flags = 0;
-  std::deque<uint32_t> results;
-  bool stopped = false;
-  uint64_t commits = 0;
-
-  // Data state
-  std::array<std::array<uint32_t, kElems>, kRegs> vregs{};
-  std::array<std::array<i128, 8>, kLanes> acc{};
-  std::vector<uint32_t> tcm = std::vector<uint32_t>(kTcmWords, 0);
-  std::array<std::array<bool, kElems>, kRegs> vreg_written{};
-  std::vector<bool> tcm_written = std::vector<bool>(kTcmWords, false);
-
-  void reset_control();
-  void decode_push(const Command& command);
-  bool step(Committed& out);
-  void run_ctrl(const Fields& f, const Command& command, int position);
-  void run_mac(const Fields& f, const Command& command);
-  bool run_lsu(const Fields& f, const Command& command);
-  uint32_t readout(i128 x, const Fields& f, int width, int fraction);
-  uint32_t saturate(int64_t x, bool sat, int width);
-  uint32_t mac_lane(const Fields& f, uint32_t a, uint32_t b, uint32_t c, i128& acc_value,
-                    bool& writes_vd);
-  uint32_t post_modify(const Areg& reg, uint32_t step, bool circ) const;
-  uint32_t vl() const { return mode & 0x7f; }
-  uint32_t rounding(const Fields& f) const { return f.rnd_en ? f.rnd : (mode >> 7) & 3; }
-  bool saturating(const Fields& f) const { return f.sat_en ? f.sat : ((mode >> 9) & 1); }
-  void write_vreg(uint32_t reg, int elem, uint32_t value) {
-    vregs[reg][elem] = value;
-    vreg_written[reg][elem] = true;
-  }
-};
-
 void Model::Impl::reset_control() {
   entries.clear();
   decode_bodies.clear();
@@ -221,8 +154,14 @@ void Model::Impl::reset_control() {
   error = 0;
   flags = 0;
   results.clear();
-  stopped = false;
   commits = 0;
+  arrivals_before = 0;
+  regions = {};
+  watchpoints = {};
+  trapped = false;
+  record = {};
+  traps = 0;
+  clear_resume();
 }
 
 // Decode checks the static loop structure as commands arrive, so a rejection never depends on
@@ -358,19 +297,22 @@ uint32_t Model::Impl::mac_lane(const Fields& f, uint32_t a_bits, uint32_t b_bits
   }
 }
 
-void Model::Impl::run_mac(const Fields& f, const Command& command) {
+PassEnd Model::Impl::run_mac(const Fields& f, const Command& command, const Pass& pass) {
   // The element operand is read once, before any element of this instruction writes VD, and
-  // its index may lie at or above VL
+  // its index may lie at or above VL. A resumed pass takes it from TRAP_SCALAR.
+  PassEnd end;
   uint32_t scalar = command.scalar0;
   if (f.src == 2) {
-    Areg& reg = areg[f.ar];
+    const Areg& reg = areg[f.ar];
     const uint32_t vreg = (f.vs2 + ((reg.addr >> 6) & 3)) & 31;
-    scalar = vregs[vreg][reg.addr & 63];
-    if (f.postmod) reg.addr = post_modify(reg, command.scalar1, f.circ);
+    scalar = pass.scalar_saved ? pass.scalar : vregs[vreg][reg.addr & 63];
+    end.scalar_valid = true;
+    end.scalar = scalar;
   }
 
   const uint32_t length = vl();
-  for (uint32_t i = 0; i < length; ++i) {
+  const uint32_t last = std::min(length, pass.stop);
+  for (uint32_t i = pass.first; i < last; ++i) {
     const uint32_t a = vregs[f.vs1][i];
     const uint32_t b = f.src == 0 ? vregs[f.vs2][i] : scalar;
     const uint32_t c = vregs[f.vs3][i];
@@ -392,16 +334,36 @@ void Model::Impl::run_mac(const Fields& f, const Command& command) {
     }
     if (writes_vd) write_vreg(f.vd, static_cast<int>(i), result);
   }
+
+  if (pass.stop < length) {
+    end.cause = kCauseInterrupt;
+    end.element = pass.stop;
+    return end;
+  }
+  if (f.src == 2 && f.postmod) areg[f.ar].addr = post_modify(areg[f.ar], command.scalar1, f.circ);
+  return end;
 }
 
-bool Model::Impl::run_lsu(const Fields& f, const Command& command) {
+PassEnd Model::Impl::run_lsu(const Fields& f, const Command& command, const Pass& pass) {
   const Areg reg = areg[f.ar];
   const uint32_t length = vl();
   const int64_t stride = f.amode == 0 ? 4 : static_cast<int32_t>(command.scalar0);
+  const bool store = f.func == 1;
 
-  // Addresses and checks of every element before any data moves
+  // The circular bound is a property of the instruction and fails every element
+  bool circular_ok = true;
+  if (f.circ) {
+    const int64_t magnitude = stride < 0 ? -stride : stride;
+    const bool inside = reg.addr >= reg.base && static_cast<uint64_t>(reg.addr) <
+                                                    static_cast<uint64_t>(reg.base) + reg.length;
+    circular_ok = 8 * magnitude <= reg.length && inside;
+  }
+
+  // Addresses and checks in element order, up to the first element with a cause
+  PassEnd end;
   std::array<uint32_t, kElems> address{};
-  for (uint32_t i = 0; i < length; ++i) {
+  uint32_t last = std::min(length, pass.stop);
+  for (uint32_t i = pass.first; i < last; ++i) {
     uint32_t a;
     if (f.amode == 2) {
       a = reg.addr + vregs[f.vs2][i];
@@ -415,28 +377,21 @@ bool Model::Impl::run_lsu(const Fields& f, const Command& command) {
     }
     address[i] = a;
 
-    const char* failure = nullptr;
-    if (a & 3) failure = "alignment";
-    if (!failure && a >= 4u * kTcmWords) failure = "range";
-    if (!failure && f.circ) {
-      const int64_t magnitude = stride < 0 ? -stride : stride;
-      const bool inside = reg.addr >= reg.base &&
-                          static_cast<uint64_t>(reg.addr) <
-                              static_cast<uint64_t>(reg.base) + reg.length;
-      if (8 * magnitude > reg.length || !inside) failure = "circular bound";
-    }
-    if (failure) {
-      std::fprintf(stderr, "nvp model: %s at element %u address 0x%08x, unit stopped\n",
-                   failure, i, a);
-      stopped = true;
-      return false;
+    const uint32_t detail = check_protection(a, store, circular_ok);
+    const bool watched = watch_hit(a, store) && !(i == pass.first && pass.suppress_watch);
+    if (detail != kFaultNone || watched) {
+      end.cause = detail != kFaultNone ? kCauseProtection : kCauseWatchpoint;
+      end.element = i;
+      end.detail = detail;
+      last = i;
+      break;
     }
   }
 
   // Element order, so the higher of two elements on one word wins
-  for (uint32_t i = 0; i < length; ++i) {
+  for (uint32_t i = pass.first; i < last; ++i) {
     const uint32_t word = address[i] >> 2;
-    if (f.func == 0) {
+    if (!store) {
       vregs[f.vd][i] = tcm[word];
       vreg_written[f.vd][i] = tcm_written[word];
     } else {
@@ -445,8 +400,14 @@ bool Model::Impl::run_lsu(const Fields& f, const Command& command) {
     }
   }
 
+  if (end.cause != kCauseNone) return end;
+  if (pass.stop < length) {
+    end.cause = kCauseInterrupt;
+    end.element = pass.stop;
+    return end;
+  }
   if (f.postmod) areg[f.ar].addr = post_modify(reg, command.scalar1, f.circ);
-  return true;
+  return end;
 }
 
 void Model::Impl::run_ctrl(const Fields& f, const Command& command, int position) {
@@ -500,8 +461,24 @@ void Model::Impl::run_ctrl(const Fields& f, const Command& command, int position
   }
 }
 
+PassEnd Model::Impl::run(const Fields& f, const Command& command, const Pass& pass) {
+  switch (f.unit) {
+    case kMac:
+      return run_mac(f, command, pass);
+    case kLsu:
+      return run_lsu(f, command, pass);
+    default:
+      break;
+  }
+  if (UnitRunner runner = unit_runner(f.unit)) return runner(*this, f, command, pass);
+  std::fprintf(stderr,
+               "nvp model: unit %u function %u is not modelled, instruction 0x%016llx\n", f.unit,
+               f.func, static_cast<unsigned long long>(command.instr));
+  std::abort();
+}
+
 bool Model::Impl::step(Committed& out) {
-  if (stopped || pc >= entries.size()) return false;
+  if (trapped || pc >= entries.size()) return false;
   const Entry& entry = entries[pc];
   const Command command = entry.command;
   const Fields f = decode(command.instr);
@@ -509,31 +486,20 @@ bool Model::Impl::step(Committed& out) {
   const int position = in_body ? static_cast<int>(pc - base) : -1;
 
   // Rejected commands and skipped body entries commit as NOPs
-  bool executes = !entry.rejected;
-  if (skip > 0) {
-    executes = false;
-    --skip;
-  }
-
-  if (executes) {
-    switch (f.unit) {
-      case kCtrl:
-        run_ctrl(f, command, position);
-        break;
-      case kMac:
-        run_mac(f, command);
-        break;
-      case kLsu:
-        if (!run_lsu(f, command)) return false;
-        break;
-      default:
-        std::fprintf(stderr,
-                     "nvp model: unit %u function %u is not supported (binary32, rotator and "
-                     "permute are not modelled), instruction 0x%016llx\n",
-                     f.unit, f.func, static_cast<unsigned long long>(command.instr));
-        std::abort();
+  const bool skipped = skip > 0;
+  const bool executes = !entry.rejected && !skipped;
+  if (executes && f.unit == kCtrl) {
+    run_ctrl(f, command, position);
+  } else if (executes) {
+    const Pass pass = resume_pass();
+    const PassEnd end = run(f, command, pass);
+    if (end.cause != kCauseNone) {
+      take_trap(end, pass);
+      return false;
     }
   }
+  if (skipped) --skip;
+  clear_resume();
 
   // Loop sequencing
   size_t next = pc + 1;
@@ -554,14 +520,19 @@ bool Model::Impl::step(Committed& out) {
   }
   pc = next;
   ++commits;
-
-  out.instr = executes ? command.instr : 0;
-  out.loop = loop;
-  out.fill = fill;
-  out.filling = filling;
-  out.areg = areg;
-  out.mode = mode;
+  out = committed_state(executes ? command.instr : 0);
   return true;
+}
+
+Committed Model::Impl::committed_state(uint64_t instr) const {
+  Committed state;
+  state.instr = instr;
+  state.loop = loop;
+  state.fill = fill;
+  state.filling = filling;
+  state.areg = areg;
+  state.mode = mode;
+  return state;
 }
 
 Model::Model() : impl_(new Impl) { impl_->reset_control(); }
@@ -616,7 +587,6 @@ void Model::clear_errors(uint32_t bits) { impl_->error &= ~bits; }
 
 void Model::clear_flags(uint32_t bits) { impl_->flags &= ~bits; }
 
-bool Model::stopped() const { return impl_->stopped; }
 
 uint64_t Model::commits() const { return impl_->commits; }
 

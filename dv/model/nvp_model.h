@@ -5,6 +5,7 @@
 #include <cstddef>
 #include <cstdint>
 #include <deque>
+#include <string>
 #include <vector>
 
 namespace nvp {
@@ -47,6 +48,69 @@ struct Committed {
   uint32_t mode;                // MODE register layout
 };
 
+// Protection region [base, limit) and watchpoint, as in the register map
+struct Region {
+  uint32_t base;
+  uint32_t limit;
+  bool enable;
+  bool deny_load;
+  bool deny_store;
+};
+
+struct Watchpoint {
+  uint32_t addr;
+  uint32_t mask;
+  bool enable;
+  bool on_load;
+  bool on_store;
+};
+
+constexpr int kRegions = 4;
+constexpr int kWatchpoints = 2;
+constexpr int kCmdqDepth = 16;
+
+enum Cause : uint32_t {
+  kCauseNone = 0,
+  kCauseProtection = 1,
+  kCauseBinary32 = 2,
+  kCauseWatchpoint = 3,
+  kCauseInterrupt = 4,
+  kCauseHalt = 5
+};
+
+enum FaultDetail : uint32_t {
+  kFaultNone = 0,
+  kFaultAlignment = 1,
+  kFaultRange = 2,
+  kFaultRegion = 3,
+  kFaultCircular = 4
+};
+
+// The instruction that commits next, as a trap point would name it
+struct Point {
+  uint64_t instr;
+  uint64_t commit;         // commits before it since reset
+  uint32_t arrival;        // arrival index of its command since reset
+  uint32_t slot;           // command FIFO slot
+  uint32_t position;       // loop buffer position, 0 outside a body
+  bool in_body;
+  bool from_buffer;
+  uint32_t resume;         // resume element, 0 unless it trapped before
+  uint32_t elements;       // VL of the instruction (the loop may skip it, then 0)
+  bool may_trap;           // load, store, or binary32 with a trap enabled
+  bool skipped;            // a NOP of a skipped body or a rejected command
+};
+
+struct TrapRecord {
+  uint32_t cause;
+  uint32_t element;
+  uint32_t detail;
+  Point point;
+  bool scalar_valid;       // the element operand was read and is in TRAP_SCALAR
+  uint32_t scalar;
+  Committed state;         // committed LOOPn, FILL, An and MODE
+};
+
 class Model {
  public:
   Model();
@@ -86,13 +150,29 @@ class Model {
   bool tcm_defined(uint32_t word) const;
   void clear_errors(uint32_t bits);  // W1C write of ERROR
   void clear_flags(uint32_t bits);   // W1C write of FLAGS
-  // A load or store failed its checks and the unit stopped in front of it
-  bool stopped() const;
+  // Traps. A trap leaves the trapping instruction uncommitted with its elements below the trap
+  // element done, and commit() returns false until resume().
+  void set_region(int index, const Region& region);
+  void set_watchpoint(int index, const Watchpoint& watchpoint);
+  Region region(int index) const;
+  Watchpoint watchpoint(int index) const;
+  bool trapped() const;
+  const TrapRecord& trap_record() const;
+  uint64_t traps() const;
+  // The next instruction to commit; false when none is queued
+  bool next_point(Point& point) const;
+  // Interrupt or halt at element of the next instruction. False with a reason when that is not
+  // a legal point (below the resume element, inside a group, or past a fault of the model).
+  bool interrupt(uint32_t cause, uint32_t element, std::string& reason);
+  void resume();
+  // ABORT: queued commands, the instruction at the trap point and queued results go
+  void abort();
   uint64_t commits() const;         // instructions committed since reset
   size_t pending_results() const;
 
+ struct Impl;
+
  private:
-  struct Impl;
   Impl* impl_;
 };
 

@@ -449,9 +449,9 @@ void test_memory() {
   check_eq(model.tcm(0x43e), 0x40a, "strided store element 2");
   check_eq(model.tcm(0x43d), 0x43d, "store masked by VL");
   check_eq(model.areg(2).addr, 0x1110, "linear post-modify");
-  check(!model.stopped(), "legal accesses");
+  check(!model.trapped(), "legal accesses");
 
-  // A misaligned group stops the unit in front of the load
+  // A misaligned group traps at its first element
   Model bad;
   Committed committed;
   bad.push(seta(0, 0x102));
@@ -459,7 +459,9 @@ void test_memory() {
   bad.push(ret(1));
   check(bad.commit(committed), "seta commits");
   check(!bad.commit(committed), "misaligned load does not commit");
-  check(bad.stopped(), "unit stopped");
+  check(bad.trapped(), "misaligned load traps");
+  check_eq(bad.trap_record().cause, kCauseProtection, "misaligned cause");
+  check_eq(bad.trap_record().detail, kFaultAlignment, "misaligned detail");
 
   // A buffer too short for the stride
   Model bound;
@@ -734,7 +736,7 @@ void test_store_same_word(const Program& program) {
     if (w < 7) check_eq(model.tcm(0xe200 / 4 + w), indexed[w], "indexed" + at);
     check_eq(model.vreg(3, w), full[(7 + w) % 8], "circular load back" + at);
   }
-  check(!model.stopped(), "store_same_word runs");
+  check(!model.trapped(), "store_same_word runs");
 }
 
 // Directed programs with results that follow from the loop rules alone
@@ -749,7 +751,7 @@ void test_directed() {
   for (const Program& program : programs) {
     Model model;
     auto results = run_program(model, program);
-    check(!model.stopped(), program.name + " runs to the end");
+    check(!model.trapped(), program.name + " runs to the end");
     if (program.name == "loops_two_levels") {
       check_results(results, {0xa0, 1, 2, 3, 2, 3, 1, 2, 3, 2, 3, 1, 2, 3, 2, 3, 0xe0},
                     program.name);
@@ -817,7 +819,7 @@ void test_random() {
     check_eq(first.commands.size(), second.commands.size(), "random is repeatable");
     Model model;
     run_program(model, first);
-    check(!model.stopped(), "random seed " + std::to_string(seed) + " stays legal");
+    check(!model.trapped(), "random seed " + std::to_string(seed) + " stays legal");
     check_eq(model.error_bits(), 0, "random seed " + std::to_string(seed) + " has no rejection");
     check(model.commits() >= first.commands.size(), "random commits");
   }
@@ -829,7 +831,7 @@ void test_fir(const std::string& folder) {
   const Program program = fir_q31(data);
   Model model;
   run_program(model, program);
-  check(!model.stopped(), "fir runs");
+  check(!model.trapped(), "fir runs");
 
   double worst = 0;
   for (int n = 0; n < kFirSamples; ++n) {
