@@ -144,6 +144,7 @@ void Model::Impl::reset_control() {
   entries.clear();
   decode_bodies.clear();
   pc = 0;
+  frontier = 0;
   base = 0;
   skip = 0;
   loop = {};
@@ -518,6 +519,7 @@ bool Model::Impl::step(Committed& out) {
       if (level == 0) fill = 0;
     }
   }
+  frontier = std::max(frontier, pc + 1);
   pc = next;
   ++commits;
   out = committed_state(executes ? command.instr : 0);

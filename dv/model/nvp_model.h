@@ -75,7 +75,8 @@ enum Cause : uint32_t {
   kCauseBinary32 = 2,
   kCauseWatchpoint = 3,
   kCauseInterrupt = 4,
-  kCauseHalt = 5
+  kCauseHalt = 5,
+  kCauseAbort = 6
 };
 
 enum FaultDetail : uint32_t {
@@ -91,7 +92,7 @@ struct Point {
   uint64_t instr;
   uint64_t commit;         // commits before it since reset
   uint32_t arrival;        // arrival index of its command since reset
-  uint32_t slot;           // command FIFO slot
+  uint32_t slot;           // command FIFO slot of the oldest command not yet committed
   uint32_t position;       // loop buffer position, 0 outside a body
   bool in_body;
   bool from_buffer;
@@ -99,6 +100,7 @@ struct Point {
   uint32_t elements;       // VL of the instruction (the loop may skip it, then 0)
   bool may_trap;           // load, store, or binary32 with a trap enabled
   bool skipped;            // a NOP of a skipped body or a rejected command
+  bool arrived;            // false for a point at a command the host has not sent
 };
 
 struct TrapRecord {
@@ -106,6 +108,8 @@ struct TrapRecord {
   uint32_t element;
   uint32_t detail;
   Point point;
+  bool watch_taken;
+  bool binary32_taken;
   bool scalar_valid;       // the element operand was read and is in TRAP_SCALAR
   uint32_t scalar;
   Committed state;         // committed LOOPn, FILL, An and MODE
@@ -165,8 +169,13 @@ class Model {
   // a legal point (below the resume element, inside a group, or past a fault of the model).
   bool interrupt(uint32_t cause, uint32_t element, std::string& reason);
   void resume();
-  // ABORT: queued commands, the instruction at the trap point and queued results go
-  void abort();
+  // ABORT after the host had sent accepted of the pushed commands: the rest, the instruction at
+  // the trap point and the queued results go
+  void abort(size_t accepted);
+  // Commands accepted by the unit before the first push, for the FIFO slot numbers
+  void set_arrival_base(uint32_t arrivals);
+  // Byte address of element elem of the next instruction, if it is a load or store
+  bool element_address(uint32_t elem, uint32_t& address, bool& store) const;
   uint64_t commits() const;         // instructions committed since reset
   size_t pending_results() const;
 

@@ -73,6 +73,7 @@ struct Model::Impl {
 
   // Sequencer
   size_t pc = 0;
+  size_t frontier = 0;  // entries committed at least once
   size_t base = 0;
   uint32_t skip = 0;
   std::array<LoopLevel, kLevels> loop{};

@@ -1,4 +1,5 @@
 // Reference model: protection, watchpoints, trap records, resume and ABORT
+#include <algorithm>
 #include <array>
 #include <cstdio>
 #include <string>
@@ -68,19 +69,21 @@ void Model::Impl::clear_resume() {
   saved_scalar = 0;
 }
 
+// A point past the last pushed command is the next command to arrive
 Point Model::Impl::point_at_pc() const {
   Point point{};
-  if (pc >= entries.size()) return point;
-  const Entry& entry = entries[pc];
-  const Fields f = decode(entry.command.instr);
-  point.instr = entry.command.instr;
   point.commit = commits;
   point.arrival = arrivals_before + static_cast<uint32_t>(pc);
-  point.slot = point.arrival % kCmdqDepth;
+  point.slot = (arrivals_before + static_cast<uint32_t>(std::max(frontier, pc))) % kCmdqDepth;
   point.in_body = loop[0].active;
   point.position = point.in_body ? static_cast<uint32_t>(pc - base) : 0;
   point.from_buffer = point.in_body && (!filling || point.position < fill);
   point.resume = resume_element;
+  if (pc >= entries.size()) return point;
+  point.arrived = true;
+  const Entry& entry = entries[pc];
+  const Fields f = decode(entry.command.instr);
+  point.instr = entry.command.instr;
   point.skipped = entry.rejected || skip > 0;
   const bool vector = !point.skipped && f.unit != kUnitCtrl;
   point.elements = vector ? vl() : 0;
@@ -110,6 +113,9 @@ void Model::Impl::take_trap(const PassEnd& end, const Pass& pass) {
   }
   if (end.cause == kCauseBinary32) taken_binary32 = true;
   if (end.cause == kCauseWatchpoint) taken_watch = true;
+  record.watch_taken = taken_watch;
+  record.binary32_taken = taken_binary32;
+  if (!record.scalar_valid) record.scalar = 0;
   resume_element = end.element;
   scalar_saved = record.scalar_valid;
   saved_scalar = record.scalar;
@@ -134,8 +140,30 @@ const TrapRecord& Model::trap_record() const { return impl_->record; }
 uint64_t Model::traps() const { return impl_->traps; }
 
 bool Model::next_point(Point& point) const {
-  if (impl_->pc >= impl_->entries.size()) return false;
   point = impl_->point_at_pc();
+  return point.arrived;
+}
+
+void Model::set_arrival_base(uint32_t arrivals) { impl_->arrivals_before = arrivals; }
+
+bool Model::element_address(uint32_t elem, uint32_t& address, bool& store) const {
+  const Impl& m = *impl_;
+  if (m.pc >= m.entries.size()) return false;
+  const Command& command = m.entries[m.pc].command;
+  const Fields f = decode(command.instr);
+  if (f.unit != kUnitLsu || m.entries[m.pc].rejected || m.skip > 0) return false;
+  const Areg& reg = m.areg[f.ar];
+  const int64_t stride = f.amode == 0 ? 4 : static_cast<int32_t>(command.scalar0);
+  if (f.amode == 2) {
+    address = reg.addr + m.vregs[f.vs2][elem];
+  } else if (f.circ && reg.length > 0) {
+    const int64_t offset = static_cast<int64_t>(reg.addr) - reg.base + stride * elem;
+    const int64_t len = reg.length;
+    address = static_cast<uint32_t>(reg.base + ((offset % len) + len) % len);
+  } else {
+    address = static_cast<uint32_t>(reg.addr + stride * static_cast<int64_t>(elem));
+  }
+  store = f.func == 1;
   return true;
 }
 
@@ -143,10 +171,6 @@ bool Model::interrupt(uint32_t cause, uint32_t element, std::string& reason) {
   Impl& m = *impl_;
   if (m.trapped) {
     reason = "the model is already trapped";
-    return false;
-  }
-  if (m.pc >= m.entries.size()) {
-    reason = "the model has no instruction left to trap at";
     return false;
   }
 
@@ -170,7 +194,7 @@ bool Model::interrupt(uint32_t cause, uint32_t element, std::string& reason) {
   PassEnd end;
   end.cause = cause;
   end.element = element;
-  if (point.elements > 0 && element > pass.first) {
+  if (point.arrived && point.elements > 0 && element > pass.first) {
     const Impl::Entry& entry = m.entries[m.pc];
     end = m.run(decode(entry.command.instr), entry.command, pass);
     if (end.cause != kCauseInterrupt) {
@@ -191,17 +215,17 @@ bool Model::interrupt(uint32_t cause, uint32_t element, std::string& reason) {
 
 void Model::resume() { impl_->trapped = false; }
 
-// The committed loop, address and mode state stays. Loop levels close because their commands
-// are gone.
-void Model::abort() {
+// An and MODE keep their committed values, and the loop state reads 0
+void Model::abort(size_t accepted) {
   Impl& m = *impl_;
-  m.arrivals_before += static_cast<uint32_t>(m.entries.size());
+  m.arrivals_before += static_cast<uint32_t>(accepted);
   m.entries.clear();
   m.decode_bodies.clear();
   m.pc = 0;
+  m.frontier = 0;
   m.base = 0;
   m.skip = 0;
-  for (LoopLevel& level : m.loop) level.active = false;
+  m.loop = {};
   m.fill = 0;
   m.filling = false;
   m.results.clear();
