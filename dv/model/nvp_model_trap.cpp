@@ -179,7 +179,15 @@ bool Model::interrupt(uint32_t cause, uint32_t element, std::string& reason) {
   const bool at_resume = element == point.resume;
   const bool at_group = point.may_trap && element > point.resume && element % kLanes == 0 &&
                         element < point.elements;
-  if (!at_resume && !at_group) {
+  // An abort whose entry meets a fault ends at the fault's element
+  bool at_fault = false;
+  if (!at_resume && !at_group && cause == kCauseAbort && point.arrived && point.elements > 0) {
+    Impl trial = m;
+    const Impl::Entry& entry = m.entries[m.pc];
+    const PassEnd end = trial.run(decode(entry.command.instr), entry.command, m.resume_pass());
+    at_fault = end.cause != kCauseNone && end.cause != kCauseInterrupt && end.element == element;
+  }
+  if (!at_resume && !at_group && !at_fault) {
     reason = "element " + std::to_string(element) + " is not a legal point (resume element " +
              std::to_string(point.resume) + ", VL " + std::to_string(point.elements) +
              (point.may_trap ? ")" : ", instruction cleared at dispatch)");

@@ -749,25 +749,22 @@ void test_directed() {
   }
 
   for (const Program& program : programs) {
+    check_eq(result_rule_break(program.commands, kResultSlots), program.commands.size(),
+             program.name + " keeps the result-slot rule");
     Model model;
     auto results = run_program(model, program);
     check(!model.trapped(), program.name + " runs to the end");
     if (program.name == "loops_two_levels") {
-      check_results(results, {0xa0, 1, 2, 3, 2, 3, 1, 2, 3, 2, 3, 1, 2, 3, 2, 3, 0xe0},
-                    program.name);
+      check_results(results, {0xa0, 1, 2, 3, 2, 3, 1, 2, 3, 2, 3, 0xe0}, program.name);
     }
     if (program.name == "loops_three_levels") {
       std::vector<uint32_t> expected;
       for (int a = 0; a < 2; ++a) {
         expected.push_back(1);
-        for (int b = 0; b < 2; ++b) {
-          expected.push_back(2);
-          for (int c = 0; c < 3; ++c) {
-            expected.push_back(3);
-            expected.push_back(4);
-          }
-        }
+        expected.push_back(2);
+        expected.push_back(2);
       }
+      expected.push_back(2 * 2 * 3 * (1 + 2));
       expected.push_back(0xe0);
       check_results(results, expected, program.name);
     }
@@ -781,7 +778,7 @@ void test_directed() {
       check_eq(model.error_bits(), kErrorUndefined | kErrorNesting | kErrorBody | kErrorOverlap,
                "every error bit");
       std::vector<uint32_t> expected = {1, 2, 1, 2, 1, 2, 3, 4, 5};
-      for (int i = 0; i < 8; ++i) {
+      for (int i = 0; i < 4; ++i) {
         expected.push_back(6);
         expected.push_back(7);
       }
@@ -813,10 +810,12 @@ void test_directed() {
 }
 
 void test_random() {
-  for (uint32_t seed = 1; seed <= 40; ++seed) {
+  for (uint32_t seed = 1; seed <= 120; ++seed) {
     const Program first = random_program(seed, 300);
     const Program second = random_program(seed, 300);
     check_eq(first.commands.size(), second.commands.size(), "random is repeatable");
+    check_eq(result_rule_break(first.commands, kResultSlots), first.commands.size(),
+             first.name + " keeps the result-slot rule");
     Model model;
     run_program(model, first);
     check(!model.trapped(), "random seed " + std::to_string(seed) + " stays legal");

@@ -1,6 +1,7 @@
 // FIR and directed programs
 #include "programs.h"
 
+#include <algorithm>
 #include <cmath>
 #include <fstream>
 #include <random>
@@ -78,7 +79,88 @@ Command unit_word(uint32_t unit, uint32_t func) {
   return command(f);
 }
 
+uint64_t field(uint64_t instr, int lo, int width) {
+  return (instr >> lo) & ((uint64_t{1} << width) - 1);
+}
+
+// Only control instructions shape the loops and the results, so only their encoding rules
+// matter here
+bool defined_control(const Command& command) {
+  const uint64_t func = field(command.instr, 56, 5);
+  const uint64_t src = field(command.instr, 28, 2);
+  const uint64_t amode = field(command.instr, 12, 2);
+  const uint64_t imm = field(command.instr, 0, 7);
+  const uint32_t vl = command.scalar0 & 0x7F;
+  if (field(command.instr, 61, 3) != 0 || func > 9 || src >= 2 || amode == 3) return false;
+  if (func == 1 && (imm == 0 || imm > 64)) return false;
+  return func != 2 || (vl != 0 && vl <= 64);
+}
+
 }  // namespace
+
+std::vector<uint32_t> result_counts(const std::vector<Command>& commands) {
+  struct Level {
+    size_t last;
+    uint64_t count;
+  };
+  std::vector<Level> levels;
+  std::vector<uint32_t> counts;
+  size_t outermost_first = 0;
+
+  for (size_t index = 0; index < commands.size(); index++) {
+    while (!levels.empty() && index > levels.back().last) levels.pop_back();
+
+    uint64_t times = 1;
+    for (const Level& level : levels) times = std::min<uint64_t>(times * level.count, 1u << 24);
+
+    const Command& command = commands[index];
+    const bool control = defined_control(command);
+    const uint64_t func = field(command.instr, 56, 5);
+    counts.push_back(control && (func == 6 || func == 7) ? static_cast<uint32_t>(times) : 0);
+
+    if (control && func == 1) {
+      const size_t last = index + field(command.instr, 0, 7);
+      if (levels.empty()) {
+        outermost_first = index + 1;
+        levels.push_back({last, command.scalar0 & 0xFFFFu});
+      } else if (levels.size() < 3 && last - outermost_first < 64 && last <= levels.back().last) {
+        levels.push_back({last, command.scalar0 & 0xFFFFu});
+      }
+    }
+  }
+  return counts;
+}
+
+// The host sends while the rule allows and the model commits whatever it has, which is the
+// fastest any unit can drain results
+size_t result_rule_break(const std::vector<Command>& commands, uint32_t slots) {
+  const std::vector<uint32_t> counts = result_counts(commands);
+  Model model;
+  uint64_t outstanding = 0;
+  size_t sent = 0;
+  Committed state;
+  uint32_t value;
+  while (sent < commands.size()) {
+    if (counts[sent] == 0 || outstanding + counts[sent] <= slots) {
+      model.push(commands[sent]);
+      outstanding += counts[sent];
+      sent++;
+      continue;
+    }
+    bool progress = false;
+    while (model.commit(state)) {
+      progress = true;
+      while (model.pop_result(value)) outstanding--;
+      if (outstanding + counts[sent] <= slots) break;
+    }
+    while (model.pop_result(value)) {
+      outstanding--;
+      progress = true;
+    }
+    if (!progress && outstanding + counts[sent] > slots) return sent;
+  }
+  return commands.size();
+}
 
 void load_image(Model& model, const Program& program) {
   for (const auto& word : program.tcm_init) model.set_tcm(word.first, word.second);
@@ -203,7 +285,7 @@ std::vector<Program> directed_programs() {
     Program p = make("loops_two_levels");
     auto& c = p.commands;
     c.push_back(ret(0xa0));
-    c.push_back(loop(3, 4));
+    c.push_back(loop(2, 4));
     c.push_back(ret(1));
     c.push_back(loop(2, 2));
     c.push_back(ret(2));
@@ -216,13 +298,15 @@ std::vector<Program> directed_programs() {
   {
     Program p = make("loops_three_levels");
     auto& c = p.commands;
+    c.push_back(seta(0, 0));
     c.push_back(loop(2, 6));
     c.push_back(ret(1));
     c.push_back(loop(2, 4));
     c.push_back(ret(2));
     c.push_back(loop(3, 2));
-    c.push_back(ret(3));
-    c.push_back(ret(4));
+    c.push_back(adda(0, 1));
+    c.push_back(adda(0, 2));
+    c.push_back(geta(0));
     c.push_back(ret(0xe0));
     programs.push_back(p);
   }
@@ -508,12 +592,13 @@ std::vector<Program> directed_programs() {
     c.push_back(loop(3, 4));
     c.push_back(ret(1));
     c.push_back(adda(0, 4));
-    c.push_back(ret(2));
+    c.push_back(adda(0, 1));
     c.push_back(geta(0));
     c.push_back(loop(8, 4));
-    c.push_back(ret(5));
     c.push_back(adda(0, 8));
+    c.push_back(adda(0, 2));
     c.push_back(ret(6));
+    c.push_back(adda(0, 1));
     c.push_back(geta(0));
 
     c.push_back(setvl(64));
@@ -615,7 +700,7 @@ std::vector<Program> directed_programs() {
     c.push_back(ret(5));
 
     // A fourth level
-    c.push_back(loop(2, 5));
+    c.push_back(loop(1, 5));
     c.push_back(loop(2, 4));
     c.push_back(loop(2, 3));
     c.push_back(loop(2, 1));
@@ -659,7 +744,7 @@ std::vector<Program> directed_programs() {
     for (uint32_t ar = 0; ar < kAregs; ++ar) c.push_back(geta(ar, true, 0x3c, true));
     for (uint32_t ar = 0; ar < kAregs; ++ar) c.push_back(geta(ar, true, -0x40, true));
     for (uint32_t ar = 0; ar < kAregs; ++ar) c.push_back(geta(ar));
-    c.push_back(loop(20, 2));
+    c.push_back(loop(4, 2));
     c.push_back(geta(7, true, 4, true));
     c.push_back(ret(0x5555aaaa));
     programs.push_back(p);

@@ -79,6 +79,14 @@ constexpr const char* kDirectedPrograms[] = {
 };
 std::vector<Program> directed_programs();
 
+// Results each command produces over the whole program, from the loop nesting rules (a rejected
+// LOOP runs its body as plain instructions)
+std::vector<uint32_t> result_counts(const std::vector<Command>& commands);
+
+// First command that a host keeping the result-slot rule can never send, because the results it
+// waits for need commands behind it; commands.size() when there is none
+size_t result_rule_break(const std::vector<Command>& commands, uint32_t slots);
+
 // Legal random main-path program; the same seed gives the same program
 Program random_program(uint32_t seed, int items);
 

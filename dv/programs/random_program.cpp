@@ -241,6 +241,30 @@ std::vector<Command> Generator::body(int depth, int budget) {
   return out;
 }
 
+// A host keeps at most kResultSlots results outstanding, so a loop that would return more has its
+// RET turned into a NOP and its GETA into the ADDA of the same post-modify. Each loop then stays
+// within the slots on its own and no random draw moves.
+void limit_results(std::vector<Command>& loop_and_body) {
+  const std::vector<uint32_t> counts = result_counts(loop_and_body);
+  uint64_t total = 0;
+  for (uint32_t count : counts) total += count;
+  if (total <= kResultSlots) return;
+  for (size_t index = 0; index < loop_and_body.size(); ++index) {
+    if (counts[index] == 0) continue;
+    Command& command = loop_and_body[index];
+    const uint64_t word = command.instr;
+    const uint32_t ar = static_cast<uint32_t>((word >> 33) & 7);
+    const bool postmod = (word >> 22) & 1;
+    const bool circ = (word >> 11) & 1;
+    const uint32_t func = static_cast<uint32_t>((word >> 56) & 31);
+    if (func == kGeta && postmod) {
+      command = adda(ar, static_cast<int32_t>(command.scalar1), circ);
+    } else {
+      command = nop();
+    }
+  }
+}
+
 Program Generator::build(uint32_t seed, int items) {
   Program p;
   p.name = "random_" + std::to_string(seed);
@@ -287,8 +311,10 @@ Program Generator::build(uint32_t seed, int items) {
     if (chance(12)) {
       std::vector<Command> inner = body(1, 24);
       const uint32_t count = chance(10) ? 0 : (chance(20) ? 1 : 2 + below(4));
-      c.push_back(loop(count, static_cast<uint32_t>(inner.size())));
-      c.insert(c.end(), inner.begin(), inner.end());
+      std::vector<Command> whole = {loop(count, static_cast<uint32_t>(inner.size()))};
+      whole.insert(whole.end(), inner.begin(), inner.end());
+      limit_results(whole);
+      c.insert(c.end(), whole.begin(), whole.end());
       for (int ar = kCircularRegs; ar < kAregs; ++ar) {
         if (!pointers_[ar].known) {
           pointers_[ar].known = true;

@@ -17,7 +17,7 @@ TOP_TESTS := fir \
 TOP_EXTRA := file random
 
 TOP_SV := dv/top/top.vlt dv/top/tb_top.sv
-TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/model/nvp_model.cpp dv/model/nvp_model_trap.cpp \
+TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/model/nvp_model.cpp dv/model/nvp_model_trap.cpp dv/top/top_host.cpp \
   dv/programs/programs.cpp dv/programs/random_program.cpp
 TOP_INCLUDES := -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/programs
 TOP_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \

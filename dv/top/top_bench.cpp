@@ -17,14 +17,21 @@ constexpr uint32_t kRegFlags = 0x010;
 constexpr uint32_t kRegIrqEn = 0x014;
 constexpr uint32_t kRegIrqStatus = 0x018;
 constexpr uint32_t kRegMode = 0x020;
+constexpr uint32_t kRegTrapCause = 0x030;
+constexpr uint32_t kRegTrapPos = 0x034;
+constexpr uint32_t kRegTrapScalar = 0x038;
 constexpr uint32_t kRegLoop0 = 0x040;
-constexpr uint32_t kRegFill = 0x058;
+constexpr uint32_t kRegFill = 0x064;
 constexpr uint32_t kRegAreg0 = 0x100;
 
 constexpr uint32_t kStatusBusy = 1u << 0;
 constexpr uint32_t kStatusIdle = 1u << 1;
+constexpr uint32_t kStatusTrapped = 1u << 2;
+constexpr uint32_t kStatusHalted = 1u << 3;
 constexpr uint32_t kStatusQuiescent = 1u << 4;
+constexpr uint32_t kIrqIdle = 1u << 2;
 constexpr uint32_t kIrqError = 1u << 3;
+constexpr uint32_t kIrqAll = 0xF;
 constexpr uint32_t kModeReset = 64 | (2u << 7) | (1u << 9);
 
 constexpr int kTcmBanks = 16;
@@ -37,8 +44,8 @@ constexpr int kVrfBankWords = 64;
 constexpr uint32_t kMacMultiplyForms = 6;
 
 constexpr uint64_t kCommitTimeout = 20000;
-constexpr uint64_t kResultRuleTimeout = 256;
 constexpr int kFailureLimit = 20;
+constexpr uint32_t kTagMask = (1u << 5) - 1;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -56,58 +63,6 @@ uint32_t* find_array(const char* scope_name, size_t words) {
     return nullptr;
   }
   return static_cast<uint32_t*>(var->datap());
-}
-
-uint64_t field(uint64_t instr, int lo, int width) {
-  return (instr >> lo) & ((uint64_t{1} << width) - 1);
-}
-
-// Only control instructions shape the loops and the results, so only their
-// encoding rules matter to the host
-bool defined_control(const nvp::Command& command) {
-  const uint64_t func = field(command.instr, 56, 5);
-  const uint64_t src = field(command.instr, 28, 2);
-  const uint64_t amode = field(command.instr, 12, 2);
-  const uint64_t imm = field(command.instr, 0, 7);
-  const uint32_t vl = command.scalar0 & 0x7F;
-  if (field(command.instr, 61, 3) != 0 || func > 9 || src >= 2 || amode == 3) return false;
-  if (func == 1 && (imm == 0 || imm > 64)) return false;
-  return func != 2 || (vl != 0 && vl <= 64);
-}
-
-// How many results each command produces over the whole program, from the
-// loop nesting rules (a rejected LOOP runs its body as plain instructions)
-std::vector<uint32_t> result_counts(const std::vector<nvp::Command>& commands) {
-  struct Level {
-    size_t last;
-    uint64_t count;
-  };
-  std::vector<Level> levels;
-  std::vector<uint32_t> counts;
-  size_t outermost_first = 0;
-
-  for (size_t index = 0; index < commands.size(); index++) {
-    while (!levels.empty() && index > levels.back().last) levels.pop_back();
-
-    uint64_t times = 1;
-    for (const Level& level : levels) times = std::min<uint64_t>(times * level.count, 1u << 24);
-
-    const nvp::Command& command = commands[index];
-    const bool control = defined_control(command);
-    const uint64_t func = field(command.instr, 56, 5);
-    counts.push_back(control && (func == 6 || func == 7) ? static_cast<uint32_t>(times) : 0);
-
-    if (control && func == 1) {
-      const size_t last = index + field(command.instr, 0, 7);
-      if (levels.empty()) {
-        outermost_first = index + 1;
-        levels.push_back({last, command.scalar0 & 0xFFFFu});
-      } else if (levels.size() < 3 && last - outermost_first < 64 && last <= levels.back().last) {
-        levels.push_back({last, command.scalar0 & 0xFFFFu});
-      }
-    }
-  }
-  return counts;
 }
 
 }  // namespace
@@ -181,6 +136,13 @@ void TopBench::set_reset(bool asserted) {
     result_held_ = false;
     irq_enable_ = 0;
     apb_abort();
+    arrivals_ = 0;
+    tag_known_ = false;
+    went_busy_ = false;
+    irq_seen_ = false;
+    interrupt_pending_ = false;
+    halt_pending_ = false;
+    dut_->irq_req_i = 0;
   }
 }
 
@@ -225,6 +187,12 @@ void TopBench::sample() {
   if (model_) {
     check_commit_state();
     if (dut_->commit_valid_o) {
+      const uint32_t tag = dut_->commit_tag_o & kTagMask;
+      if (tag_known_) {
+        expect_equal("tag of commit " + std::to_string(commits_), (last_tag_ + 1) & kTagMask, tag);
+      }
+      tag_known_ = true;
+      last_tag_ = tag;
       nvp::Committed state{};
       if (!model_->commit(state)) {
         fail("commit " + std::to_string(commits_) + " but the model has no instruction to commit");
@@ -263,8 +231,16 @@ void TopBench::sample() {
     result_idle_cycles_++;
   }
 
+  // trap entry as the host sees it
+  if (dut_->irq_o && (irq_enable_ & 3) && !irq_seen_) {
+    irq_seen_ = true;
+    irq_seen_cycle_ = cycle_;
+  }
+
   // command port
+  if (dut_->cmd_valid_i && dut_->cmd_ready_o) arrivals_++;
   if (dut_->cmd_valid_i && dut_->cmd_ready_o && command_offered_) {
+    went_busy_ = true;
     results_outstanding_ += result_counts_[next_command_];
     next_command_++;
     command_offered_ = false;
@@ -320,12 +296,16 @@ void TopBench::check_commit_state() {
 
 bool TopBench::result_rule_allows(size_t index) {
   const uint32_t count = result_counts_[index];
-  if (count == 0 || results_outstanding_ + count <= slots_) return true;
+  return count == 0 || results_outstanding_ + count <= slots_;
+}
 
-  // A result command in a loop body can stand for more results than there are
-  // slots, and later iterations need the rest of the body. Once the result
-  // port has been empty for a while, nothing more can drain, so we send it.
-  return result_idle_cycles_ > kResultRuleTimeout;
+void TopBench::check_result_rule() {
+  const size_t index = nvp::result_rule_break(commands_, slots_);
+  rule_broken_ = index < commands_.size();
+  if (rule_broken_) {
+    fail("program breaks the result-slot rule: command " + std::to_string(index) + " (" +
+         std::to_string(result_counts_[index]) + " results) can never be sent");
+  }
 }
 
 void TopBench::drive() {
@@ -489,30 +469,34 @@ void TopBench::fill_memory(const nvp::Program& program, nvp::Model& scratch) {
   }
 }
 
-void TopBench::load(const nvp::Program& program, const Traffic& traffic, bool measure_mac) {
+void TopBench::load(const nvp::Program& program, const Traffic& traffic, bool measure_mac,
+                    const HostPlan& plan) {
   model_.reset(new nvp::Model());
+  reference_.reset(new nvp::Model());
   program_name_ = program.name;
   commands_ = program.commands;
-  result_counts_ = result_counts(commands_);
+  result_counts_ = nvp::result_counts(commands_);
   traffic_ = traffic;
   measure_mac_ = measure_mac;
   mac_ = MacWindow{};
+  plan_ = plan;
 
-  // Commit and result totals come from a second model run to the end
-  nvp::Model scratch;
-  fill_memory(program, scratch);
+  // The reference runs the program without a trap, for the totals and the final image. A
+  // reference that traps anyway has a fault the host cannot remove, and the host aborts there.
+  fill_memory(program, *reference_);
+  model_->set_arrival_base(arrivals_);
   for (const nvp::Command& command : commands_) {
     model_->push(command);
-    scratch.push(command);
+    reference_->push(command);
   }
-
   nvp::Committed state{};
   expected_commits_ = 0;
-  while (expected_commits_ < 50'000'000 && scratch.commit(state)) expected_commits_++;
+  while (expected_commits_ < 50'000'000 && reference_->commit(state)) expected_commits_++;
   uint32_t value = 0;
   expected_results_ = 0;
-  while (scratch.pop_result(value)) expected_results_++;
-  expect_stop_ = scratch.stopped();
+  while (reference_->pop_result(value)) expected_results_++;
+  expect_trap_end_ = reference_->trapped();
+  check_result_rule();
 
   next_command_ = 0;
   command_offered_ = false;
@@ -526,6 +510,24 @@ void TopBench::load(const nvp::Program& program, const Traffic& traffic, bool me
   level_armed_.assign(nvp::kLevels, false);
   last_state_ = nvp::Committed{};
   last_state_.mode = model_->mode();
+
+  // Regions and watchpoints go in while the unit is idle. A program loaded in reset gets no
+  // host handler.
+  load_cycle_ = cycle_;
+  next_interrupt_ = 0;
+  next_halt_ = 0;
+  aborted_ = false;
+  abort_done_ = false;
+  irq_seen_ = false;
+  if (in_reset_window()) return;
+  for (size_t index = 0; index < plan_.regions.size(); index++) {
+    write_region(static_cast<int>(index), plan_.regions[index]);
+  }
+  for (size_t index = 0; index < plan_.watchpoints.size(); index++) {
+    write_watchpoint(static_cast<int>(index), plan_.watchpoints[index]);
+  }
+  apb_write(kRegIrqEn, 0x3);
+  load_cycle_ = cycle_;
 }
 
 void TopBench::drop_traffic() {
@@ -536,17 +538,24 @@ void TopBench::drop_traffic() {
   dut_->cmd_valid_i = 0;
   traffic_ = Traffic{};
   model_.reset();
+  reference_.reset();
   commit_pending_ = false;
+  plan_ = HostPlan{};
 }
 
 bool TopBench::run(uint64_t cycle_limit) {
   const uint64_t start = cycle_;
+  if (rule_broken_) return false;
   while (failures_ < kFailureLimit) {
+    host_requests();
     tick();
+    if (irq_seen_ && !handle_trap()) break;
 
-    // A load or store that fails its checks stops the unit, so the rest is never sent
-    const bool sent = next_command_ == commands_.size() || expect_stop_;
-    if (sent && commits_ >= expected_commits_ && results_received_ >= expected_results_) break;
+    const bool sent = next_command_ == commands_.size();
+    const bool done = sent && commits_ >= expected_commits_ &&
+                      results_received_ >= expected_results_ && !model_->trapped() &&
+                      !interrupt_pending_ && !halt_pending_;
+    if (done || aborted_) break;
 
     if (cycle_ - last_commit_cycle_ > kCommitTimeout) {
       fail("watchdog: no commit for " + std::to_string(kCommitTimeout) + " cycles, " +
@@ -567,7 +576,9 @@ bool TopBench::run(uint64_t cycle_limit) {
 
 bool TopBench::run_to_commit(uint64_t commit) {
   while (commits_ < commit && failures_ < kFailureLimit) {
+    host_requests();
     tick();
+    if (irq_seen_ && !handle_trap()) return false;
     if (cycle_ - last_commit_cycle_ > kCommitTimeout) {
       fail("watchdog: no commit for " + std::to_string(kCommitTimeout) + " cycles, " +
            std::to_string(commits_) + " commits");
@@ -580,43 +591,44 @@ bool TopBench::run_to_commit(uint64_t commit) {
 bool TopBench::finish() {
   // Wait for every effect to land, then look for stray commits and results
   const uint32_t settled = kStatusIdle | kStatusQuiescent;
-  uint32_t status = 0;
-  for (int poll = 0; poll < 200; poll++) {
-    status = apb_read(kRegStatus);
-    if ((status & (kStatusBusy | settled)) == (expect_stop_ ? kStatusBusy : settled)) break;
-    for (int count = 0; count < 16; count++) tick();
-  }
-  if (expect_stop_) {
-    expect_equal("STATUS.BUSY after a failed check", kStatusBusy, status & kStatusBusy);
-  } else {
-    expect_equal("STATUS.IDLE and QUIESCENT at the end", settled,
-                 status & (kStatusBusy | settled));
-  }
+  const uint32_t status = wait_status(kStatusBusy | settled, settled, 200 * 18, "at the end");
+  expect_equal("STATUS.IDLE and QUIESCENT at the end", settled, status & (kStatusBusy | settled));
   for (int count = 0; count < 64; count++) tick();
-  expect_equal("commits", expected_commits_, commits_);
-  expect_equal("results", expected_results_, results_received_);
+  if (!aborted_) {
+    expect_equal("commits", expected_commits_, commits_);
+    expect_equal("results", expected_results_, results_received_);
+  }
 
   check_images();
   check_committed_registers();
-  check_error_interrupt();
+  check_irq_status();
+  if (!aborted_ && !expect_trap_end_) check_against_reference();
+  apb_write(kRegIrqEn, 0);
   return failures_ == 0;
 }
 
-void TopBench::check_error_interrupt() {
+// Every IRQ_STATUS bit against what the run has shown, its irq_o and its write-one-to-clear.
+// The handler has cleared TRAP and HALT, and the unit went idle at least once if it ever ran.
+void TopBench::check_irq_status() {
   const uint32_t error = model_->error_bits();
-  const bool raised = error != 0;
-  expect_equal("IRQ_STATUS.ERROR", raised, (apb_read(kRegIrqStatus) & kIrqError) != 0);
+  uint32_t expected = error != 0 ? kIrqError : 0;
+  if (went_busy_) expected |= kIrqIdle;
+  expect_equal("IRQ_STATUS", expected, apb_read(kRegIrqStatus));
 
-  apb_write(kRegIrqEn, kIrqError);
-  tick();
-  expect_equal("irq_o with IRQ_EN.ERROR set", raised, dut_->irq_o);
+  for (uint32_t bit = 1; bit <= 8; bit <<= 1) {
+    apb_write(kRegIrqEn, bit);
+    tick();
+    expect_equal("irq_o with IRQ_EN " + hex(bit), (expected & bit) != 0, dut_->irq_o);
+  }
 
+  apb_write(kRegIrqEn, kIrqAll);
   apb_write(kRegError, error);
   model_->clear_errors(error);
-  apb_write(kRegIrqStatus, kIrqError);
+  apb_write(kRegIrqStatus, kIrqAll);
   tick();
   expect_equal("ERROR after its write-one-to-clear", 0, apb_read(kRegError));
-  expect_equal("irq_o after clearing IRQ_STATUS.ERROR", 0, dut_->irq_o);
+  expect_equal("IRQ_STATUS after its write-one-to-clear", 0, apb_read(kRegIrqStatus));
+  expect_equal("irq_o after clearing IRQ_STATUS", 0, dut_->irq_o);
   apb_write(kRegIrqEn, 0);
 }
 
@@ -630,6 +642,11 @@ void TopBench::check_reset_state() {
                  (apb_read(kRegLoop0 + 12 * level) >> 16) & 1);
   }
   expect_equal("FILL after reset", 0, apb_read(kRegFill));
+  expect_equal("STATUS.TRAPPED and HALTED after reset", 0,
+               apb_read(kRegStatus) & (kStatusTrapped | kStatusHalted));
+  expect_equal("TRAP_CAUSE after reset", 0, apb_read(kRegTrapCause));
+  expect_equal("TRAP_POS after reset", 0, apb_read(kRegTrapPos));
+  expect_equal("TRAP_SCALAR after reset", 0, apb_read(kRegTrapScalar));
   for (uint32_t offset = 0; offset < 12 * nvp::kAregs; offset += 4) {
     expect_equal("A" + std::to_string(offset / 12) + " word " + std::to_string(offset % 12 / 4) +
                      " after reset",

@@ -25,6 +25,34 @@ struct MacWindow {
   double utilization() const { return busy ? double(busy) / double(last - first + 1) : 0.0; }
 };
 
+// What the host does around a program run: requests it raises, regions and watchpoints it sets
+// up, and what its trap handler changes before each resume
+struct HostPlan {
+  std::vector<uint64_t> interrupts;  // cycles after load() at which irq_req_i rises
+  std::vector<uint64_t> halts;       // cycles after load() at which CTRL.HALT is written
+  std::vector<nvp::Region> regions;  // set up before the first command
+  std::vector<nvp::Watchpoint> watchpoints;
+  int rearm_percent = 0;             // after a trap, chance of a new region or watchpoint
+  uint32_t rearm_low = 0;            // byte range the new ones cover
+  uint32_t rearm_high = 0;
+  int hold_request_percent = 0;      // leave irq_req_i high through the resume
+  int stopped_writes_percent = 0;    // MODE, FLAGS and HALT written while trapped
+  int abort_at_trap = -1;            // trap number at which the handler aborts instead
+  uint64_t abort_at_cycle = 0;       // cycle after load() of an ABORT while running, 0 for none
+};
+
+struct TrapStats {
+  uint64_t by_cause[8] = {};
+  uint64_t measured = 0;
+  uint64_t worst = 0;
+  uint64_t total_latency = 0;
+  uint64_t total() const {
+    uint64_t sum = 0;
+    for (uint64_t count : by_cause) sum += count;
+    return sum;
+  }
+};
+
 class TopBench {
  public:
   TopBench(VerilatedContext* context, const std::string& test, uint32_t seed);
@@ -57,7 +85,8 @@ class TopBench {
   void vreg_write(int reg, int elem, uint32_t value);
 
   // Program runs
-  void load(const nvp::Program& program, const Traffic& traffic, bool measure_mac = false);
+  void load(const nvp::Program& program, const Traffic& traffic, bool measure_mac = false,
+            const HostPlan& plan = HostPlan{});
   bool run(uint64_t cycle_limit);
   bool run_to_commit(uint64_t commit);
   bool finish();
@@ -68,6 +97,16 @@ class TopBench {
   void set_slots(uint32_t slots) { slots_ = slots; }
   uint64_t expected_commits() const { return expected_commits_; }
   const MacWindow& mac_window() const { return mac_; }
+  const TrapStats& trap_stats() const { return stats_; }
+  bool aborted() const { return aborted_; }
+  void report_traps(const std::string& results_file);
+
+  // Host side of traps
+  void raise_interrupt();
+  void request_halt();
+  void request_abort();
+  bool handle_trap();
+  uint32_t wait_status(uint32_t mask, uint32_t value, int limit, const std::string& what);
 
   // Failures
   void fail(const std::string& what);
@@ -84,8 +123,18 @@ class TopBench {
   void fill_memory(const nvp::Program& program, nvp::Model& scratch);
   void check_images();
   void check_committed_registers();
-  void check_error_interrupt();
   bool result_rule_allows(size_t index);
+  void check_result_rule();
+  void check_irq_status();
+  void check_against_reference();
+  void check_trap_point(uint32_t cause, uint32_t element, uint32_t detail, uint32_t position,
+                        uint32_t flags, uint32_t scalar);
+  void check_stopped_state(const nvp::Committed& want);
+  void remove_cause(uint32_t cause, uint32_t element);
+  void rearm();
+  void write_region(int index, const nvp::Region& region);
+  void write_watchpoint(int index, const nvp::Watchpoint& watchpoint);
+  void host_requests();
 
   std::unique_ptr<Vtb_top> dut_;
   VerilatedContext* context_;
@@ -124,7 +173,7 @@ class TopBench {
   uint64_t results_received_ = 0;
   uint64_t expected_results_ = 0;
   uint64_t expected_commits_ = 0;
-  bool expect_stop_ = false;
+  bool expect_trap_end_ = false;
   uint64_t commits_ = 0;
   uint64_t last_accept_cycle_ = 0;
   uint64_t last_commit_cycle_ = 0;
@@ -142,4 +191,28 @@ class TopBench {
   nvp::Committed last_state_{};
 
   MacWindow mac_;
+
+  // host model of traps
+  std::unique_ptr<nvp::Model> reference_;
+  HostPlan plan_;
+  TrapStats stats_;
+  uint64_t load_cycle_ = 0;
+  uint32_t arrivals_ = 0;
+  size_t next_interrupt_ = 0;
+  size_t next_halt_ = 0;
+  bool interrupt_pending_ = false;
+  bool halt_pending_ = false;
+  uint64_t interrupt_detect_ = 0;
+  uint64_t halt_detect_ = 0;
+  bool irq_seen_ = false;
+  uint64_t irq_seen_cycle_ = 0;
+  bool aborted_ = false;
+  bool abort_done_ = false;
+  bool hold_request_ = false;
+
+  // commit tags
+  bool tag_known_ = false;
+  uint32_t last_tag_ = 0;
+  bool went_busy_ = false;
+  bool rule_broken_ = false;
 };

@@ -1,0 +1,452 @@
+// Top-level testbench: the host's requests and its trap handler
+#include <algorithm>
+#include <cstdio>
+
+#include "Vtb_top.h"
+#include "top_bench.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr uint32_t kRegCtrl = 0x004;
+constexpr uint32_t kRegStatus = 0x008;
+constexpr uint32_t kRegFlags = 0x010;
+constexpr uint32_t kRegIrqStatus = 0x018;
+constexpr uint32_t kRegMode = 0x020;
+constexpr uint32_t kRegTrapCause = 0x030;
+constexpr uint32_t kRegTrapPos = 0x034;
+constexpr uint32_t kRegTrapScalar = 0x038;
+constexpr uint32_t kRegLoop0 = 0x040;
+constexpr uint32_t kRegFill = 0x064;
+constexpr uint32_t kRegAreg0 = 0x100;
+constexpr uint32_t kRegProt0 = 0x200;
+constexpr uint32_t kRegWatch0 = 0x240;
+
+constexpr uint32_t kCtrlHalt = 1u << 0;
+constexpr uint32_t kCtrlResume = 1u << 1;
+constexpr uint32_t kCtrlAbort = 1u << 2;
+
+constexpr uint32_t kStatusTrapped = 1u << 2;
+constexpr uint32_t kStatusHalted = 1u << 3;
+constexpr uint32_t kStatusQuiescent = 1u << 4;
+constexpr uint32_t kStatusStopped = kStatusTrapped | kStatusHalted;
+
+constexpr uint32_t kIrqTrap = 1u << 0;
+constexpr uint32_t kIrqHalt = 1u << 1;
+
+constexpr uint32_t kWatchTaken = 1u << 16;
+constexpr uint32_t kBinary32Taken = 1u << 17;
+constexpr uint32_t kScalarValid = 1u << 20;
+
+constexpr uint64_t kEntryLimit = 32;
+constexpr int kQuiescentPolls = 4000;
+constexpr int kAbortCycles = 34;
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+const char* cause_name(uint32_t cause) {
+  static const char* names[] = {"none",      "protection", "binary32", "watchpoint",
+                                "interrupt", "halt",       "abort",    "cause 7"};
+  return names[cause & 7];
+}
+
+}  // namespace
+
+uint32_t TopBench::wait_status(uint32_t mask, uint32_t value, int limit, const std::string& what) {
+  uint32_t status = 0;
+  for (int poll = 0; poll < limit; poll++) {
+    status = apb_read(kRegStatus);
+    if ((status & mask) == value) return status;
+  }
+  fail("STATUS " + hex(status) + " " + what + ", waiting for " + hex(value) + " under mask " +
+       hex(mask));
+  return status;
+}
+
+void TopBench::write_region(int index, const nvp::Region& region) {
+  const uint32_t base = kRegProt0 + 16 * static_cast<uint32_t>(index);
+  apb_write(base, region.base);
+  apb_write(base + 4, region.limit);
+  apb_write(base + 8, uint32_t{region.enable} | uint32_t{region.deny_load} << 1 |
+                          uint32_t{region.deny_store} << 2);
+  model_->set_region(index, region);
+}
+
+void TopBench::write_watchpoint(int index, const nvp::Watchpoint& watchpoint) {
+  const uint32_t base = kRegWatch0 + 16 * static_cast<uint32_t>(index);
+  apb_write(base, watchpoint.addr);
+  apb_write(base + 4, watchpoint.mask);
+  apb_write(base + 8, uint32_t{watchpoint.enable} | uint32_t{watchpoint.on_load} << 1 |
+                          uint32_t{watchpoint.on_store} << 2);
+  model_->set_watchpoint(index, watchpoint);
+}
+
+// Requests at their planned cycles. An interrupt is raised only while the unit has work, and is
+// held until a trap with cause 4 is taken.
+void TopBench::host_requests() {
+  if (aborted_ || !model_) return;
+  const uint64_t now = cycle_ - load_cycle_;
+
+  while (next_interrupt_ < plan_.interrupts.size() && plan_.interrupts[next_interrupt_] <= now) {
+    next_interrupt_++;
+    if (!interrupt_pending_ && next_command_ > 0 && commits_ < expected_commits_) {
+      raise_interrupt();
+    }
+  }
+  if (next_halt_ < plan_.halts.size() && plan_.halts[next_halt_] <= now && !halt_pending_ &&
+      !irq_seen_) {
+    next_halt_++;
+    if (next_command_ > 0 && commits_ < expected_commits_) request_halt();
+  }
+  if (plan_.abort_at_cycle && now >= plan_.abort_at_cycle && !irq_seen_) {
+    plan_.abort_at_cycle = 0;
+    request_abort();
+  }
+}
+
+// Detection is the cycle after the sampling edge, cycle_ + 1 in the harness's count
+void TopBench::raise_interrupt() {
+  dut_->irq_req_i = 1;
+  interrupt_pending_ = true;
+  interrupt_detect_ = cycle_ + 1;
+}
+
+// Detection is the cycle after the access phase, which the write ends with
+void TopBench::request_halt() {
+  apb_write(kRegCtrl, kCtrlHalt);
+  halt_pending_ = true;
+  halt_detect_ = cycle_;
+}
+
+// ABORT while running. The host stops sending, so no command is accepted after the write.
+void TopBench::request_abort() {
+  command_offered_ = false;
+  dut_->cmd_valid_i = 0;
+  const uint64_t write_cycle = cycle_ + 2;
+  apb_write(kRegCtrl, kCtrlAbort);
+
+  int waited = 0;
+  while (!dut_->cmd_ready_o && waited < 2 * kAbortCycles) {
+    tick();
+    waited++;
+  }
+  if (cycle_ - write_cycle > kAbortCycles) {
+    fail("abort took " + std::to_string(cycle_ - write_cycle) + " cycles, limit " +
+         std::to_string(kAbortCycles));
+  }
+  if (dut_->res_valid_o) fail("res_valid_o high after the abort");
+
+  const uint32_t cause = apb_read(kRegTrapCause);
+  expect_equal("TRAP_CAUSE cause after an abort", nvp::kCauseAbort, cause & 7);
+  std::string reason;
+  const uint32_t element = (cause >> 8) & 63;
+  if (!model_->interrupt(nvp::kCauseAbort, element, reason)) {
+    fail("abort point element " + std::to_string(element) + ": " + reason);
+  }
+  expect_equal("STATUS.TRAPPED and HALTED after an abort", 0,
+               apb_read(kRegStatus) & kStatusStopped);
+  model_->abort(next_command_);
+  commands_.resize(next_command_);
+  result_counts_.resize(next_command_);
+  stats_.by_cause[nvp::kCauseAbort]++;
+  aborted_ = true;
+  tag_known_ = false;
+  dut_->irq_req_i = 0;
+  interrupt_pending_ = false;
+}
+
+// The record against the model. For protection, binary32 and watchpoint causes the model
+// predicts the point. For the others the point must be one the interrupt rule allows at the
+// instruction the model commits next, and the model then stops there.
+void TopBench::check_trap_point(uint32_t cause, uint32_t element, uint32_t detail,
+                                uint32_t position, uint32_t flags, uint32_t scalar) {
+  const std::string at = std::string(cause_name(cause)) + " trap at element " +
+                         std::to_string(element) + ", commit " + std::to_string(commits_);
+  if (cause == nvp::kCauseProtection || cause == nvp::kCauseBinary32 ||
+      cause == nvp::kCauseWatchpoint) {
+    nvp::Committed state{};
+    if (model_->commit(state)) {
+      fail(at + ": the model commits that instruction instead");
+      return;
+    }
+    if (!model_->trapped()) {
+      fail(at + ": the model has nothing left to run");
+      return;
+    }
+  } else if (cause == nvp::kCauseInterrupt || cause == nvp::kCauseHalt) {
+    std::string reason;
+    if (!model_->interrupt(cause, element, reason)) {
+      fail(at + ": " + reason);
+      if (!model_->trapped()) return;
+    }
+  } else {
+    fail(at + ": cause " + std::to_string(cause) + " while trapped or halted");
+    return;
+  }
+
+  const nvp::TrapRecord& want = model_->trap_record();
+  expect_equal(at + ": TRAP_CAUSE cause", want.cause, cause);
+  expect_equal(at + ": TRAP_CAUSE element", want.element, element);
+  expect_equal(at + ": TRAP_CAUSE detail", want.detail, detail);
+  expect_equal(at + ": WATCH_TAKEN", want.watch_taken, (flags & kWatchTaken) != 0);
+  expect_equal(at + ": FP_TAKEN", want.binary32_taken, (flags & kBinary32Taken) != 0);
+  expect_equal(at + ": SCALAR_VALID", want.scalar_valid, (flags & kScalarValid) != 0);
+  expect_equal(at + ": TRAP_SCALAR", want.scalar, scalar);
+  expect_equal(at + ": TRAP_POS position", want.point.position, position & 63);
+  expect_equal(at + ": TRAP_POS slot", want.point.slot, (position >> 8) & 15);
+  expect_equal(at + ": TRAP_POS FROM_BUFFER", want.point.from_buffer, (position >> 16) & 1);
+  expect_equal(at + ": TRAP_POS other bits", 0, position & ~0x10F3Fu);
+  check_stopped_state(want.state);
+}
+
+// LOOPn, FILL, An and MODE read live while stopped and show the state before T
+void TopBench::check_stopped_state(const nvp::Committed& want) {
+  for (int level = 0; level < nvp::kLevels; level++) {
+    const uint32_t base = kRegLoop0 + 12 * level;
+    const nvp::LoopLevel& loop = want.loop[level];
+    const std::string name = "trapped LOOP" + std::to_string(level);
+    expect_equal(name + " word 0", (uint32_t(loop.active) << 16) | loop.remaining, apb_read(base));
+    if (level_armed_[level]) {
+      expect_equal(name + " start", loop.start, apb_read(base + 4));
+      expect_equal(name + " last", loop.last, apb_read(base + 8));
+    }
+  }
+  expect_equal("trapped FILL", (uint32_t(want.filling) << 8) | want.fill, apb_read(kRegFill));
+  for (int n = 0; n < nvp::kAregs; n++) {
+    const uint32_t base = kRegAreg0 + 12 * n;
+    const std::string name = "trapped A" + std::to_string(n);
+    expect_equal(name + ".ADDR", want.areg[n].addr, apb_read(base));
+    expect_equal(name + ".BASE", want.areg[n].base, apb_read(base + 4));
+    expect_equal(name + ".LENGTH", want.areg[n].length, apb_read(base + 8));
+  }
+  expect_equal("trapped MODE", want.mode, apb_read(kRegMode));
+}
+
+// A region fault is removed by opening every region that denies the element. The other details
+// cannot be fixed by the host, which then aborts.
+void TopBench::remove_cause(uint32_t cause, uint32_t element) {
+  if (cause != nvp::kCauseProtection) return;
+  uint32_t address = 0;
+  bool store = false;
+  if (!model_->element_address(element, address, store)) return;
+  for (int index = 0; index < nvp::kRegions; index++) {
+    nvp::Region region = model_->region(index);
+    const bool denied = store ? region.deny_store : region.deny_load;
+    if (region.enable && denied && address >= region.base && address < region.limit) {
+      region.enable = false;
+      write_region(index, region);
+    }
+  }
+}
+
+// A new region or watchpoint somewhere in the plan's range, never on the trap element itself
+void TopBench::rearm() {
+  if (plan_.rearm_percent == 0 || int(rng_() % 100) >= plan_.rearm_percent) return;
+  const uint32_t span = plan_.rearm_high - plan_.rearm_low;
+  const uint32_t start = plan_.rearm_low + 4 * (rng_() % (span / 4));
+  uint32_t address = 0;
+  bool store = false;
+  const bool known = model_->element_address(model_->trap_record().element, address, store);
+
+  if (rng_() % 2) {
+    nvp::Region region{};
+    region.base = start;
+    region.limit = start + 4 * (1 + rng_() % 64);
+    region.enable = true;
+    region.deny_load = rng_() % 2;
+    region.deny_store = !region.deny_load || rng_() % 2;
+    if (known && address >= region.base && address < region.limit) return;
+    write_region(static_cast<int>(rng_() % nvp::kRegions), region);
+  } else {
+    nvp::Watchpoint watch{};
+    watch.addr = start;
+    watch.mask = rng_() % 4 ? 0xFFFFFFFCu : 0xFFFFFFC0u;
+    watch.enable = true;
+    watch.on_load = rng_() % 2;
+    watch.on_store = !watch.on_load || rng_() % 2;
+    if (known && ((address ^ watch.addr) & watch.mask) == 0) return;
+    write_watchpoint(static_cast<int>(rng_() % nvp::kWatchpoints), watch);
+  }
+}
+
+// One trap, from irq_o to the resume. False when the run must end here.
+bool TopBench::handle_trap() {
+  const uint64_t entry = irq_seen_cycle_;
+  const uint32_t status = apb_read(kRegStatus);
+  const uint32_t irq_status = apb_read(kRegIrqStatus);
+  const uint32_t cause_word = apb_read(kRegTrapCause);
+  const uint32_t position = apb_read(kRegTrapPos);
+  const uint32_t scalar = apb_read(kRegTrapScalar);
+  const uint32_t cause = cause_word & 7;
+  const uint32_t element = (cause_word >> 8) & 63;
+  const uint32_t detail = (cause_word >> 4) & 7;
+  const bool halted = cause == nvp::kCauseHalt;
+  stats_.by_cause[cause]++;
+
+  expect_equal("STATUS.TRAPPED and HALTED at a " + std::string(cause_name(cause)) + " trap",
+               halted ? kStatusHalted : kStatusTrapped, status & kStatusStopped);
+  expect_equal("IRQ_STATUS.TRAP and HALT at a " + std::string(cause_name(cause)) + " trap",
+               halted ? kIrqHalt : kIrqTrap, irq_status & (kIrqTrap | kIrqHalt));
+  expect_equal("TRAP_CAUSE other bits", 0,
+               cause_word & ~(0x7u | 0x70u | 0x3F00u | kWatchTaken | kBinary32Taken | kScalarValid));
+
+  // Entry latency of the request that this trap answers. A fault that wins instead loses a halt
+  // and leaves an interrupt level to be sampled again after the resume.
+  uint64_t detect = 0;
+  if (cause == nvp::kCauseInterrupt && interrupt_pending_) detect = interrupt_detect_;
+  if (cause == nvp::kCauseHalt && halt_pending_) detect = halt_detect_;
+  if (detect) {
+    const uint64_t latency = entry - detect;
+    stats_.measured++;
+    stats_.total_latency += latency;
+    stats_.worst = std::max(stats_.worst, latency);
+    if (latency > kEntryLimit) {
+      fail(std::string(cause_name(cause)) + " entry took " + std::to_string(latency) +
+           " cycles from detection, limit " + std::to_string(kEntryLimit));
+    }
+  }
+  if (cause == nvp::kCauseHalt && !halt_pending_) fail("halt trap with no halt requested");
+  if (cause == nvp::kCauseInterrupt && !interrupt_pending_) {
+    fail("interrupt trap with irq_req_i low");
+  }
+  halt_pending_ = false;
+  const bool hold = cause == nvp::kCauseInterrupt && !hold_request_ &&
+                    int(rng_() % 100) < plan_.hold_request_percent;
+  if (cause == nvp::kCauseInterrupt) interrupt_pending_ = hold;
+  hold_request_ = hold;
+  if (!hold) dut_->irq_req_i = 0;
+
+  check_trap_point(cause, element, detail, position, cause_word, scalar);
+
+  // Everything allowed before the squash lands, then the image is the model's
+  wait_status(kStatusQuiescent, kStatusQuiescent, kQuiescentPolls, "after trap entry");
+  check_images();
+
+  // Writes the specification accepts while stopped, and a HALT that must do nothing
+  if (int(rng_() % 100) < plan_.stopped_writes_percent) {
+    const uint32_t mode = apb_read(kRegMode);
+    apb_write(kRegMode, mode);
+    apb_write(kRegFlags, 0);
+    apb_write(kRegCtrl, kCtrlHalt);
+    expect_equal("STATUS after HALT while stopped", status & kStatusStopped,
+                 apb_read(kRegStatus) & kStatusStopped);
+  }
+
+  const bool fixable = cause != nvp::kCauseProtection || detail == nvp::kFaultRegion;
+  const bool abort_here = plan_.abort_at_trap >= 0 &&
+                          stats_.total() == static_cast<uint64_t>(plan_.abort_at_trap);
+  if (!fixable || abort_here) {
+    if (!fixable && !expect_trap_end_) {
+      fail("fault detail " + std::to_string(detail) + " that the host cannot remove");
+    }
+    command_offered_ = false;
+    dut_->cmd_valid_i = 0;
+    dut_->irq_req_i = 0;
+    interrupt_pending_ = false;
+    apb_write(kRegCtrl, kCtrlAbort);
+    tick();
+    expect_equal("STATUS.TRAPPED and HALTED after ABORT while stopped", 0,
+                 apb_read(kRegStatus) & kStatusStopped);
+    expect_equal("TRAP_CAUSE kept by ABORT while stopped", cause_word, apb_read(kRegTrapCause));
+    model_->abort(next_command_);
+    commands_.resize(next_command_);
+    result_counts_.resize(next_command_);
+    apb_write(kRegIrqStatus, kIrqTrap | kIrqHalt);
+    irq_seen_ = false;
+    aborted_ = true;
+    tag_known_ = false;
+    return false;
+  }
+
+  remove_cause(cause, element);
+  rearm();
+
+  apb_write(kRegIrqStatus, kIrqTrap | kIrqHalt);
+  tick();
+  if (dut_->irq_o) fail("irq_o high after clearing IRQ_STATUS.TRAP and HALT");
+  irq_seen_ = false;
+
+  apb_write(kRegCtrl, kCtrlResume);
+  model_->resume();
+  tag_known_ = false;
+  last_commit_cycle_ = cycle_;
+
+  // A request left high is sampled at the first edge after the resume takes effect, which is
+  // the cycle after the write since QUIESCENT is already high. A quick trap after the resume can
+  // hide the low STATUS, so irq_o ends the wait as well.
+  if (hold) interrupt_detect_ = cycle_ + 1;
+  uint32_t after = kStatusStopped;
+  for (int poll = 0; poll < 64 && (after & kStatusStopped) && !irq_seen_; poll++) {
+    after = apb_read(kRegStatus);
+  }
+  if ((after & kStatusStopped) && !irq_seen_) fail("STATUS " + hex(after) + " after RESUME");
+
+  // A request that was lowered while a fault trap was handled goes up again now
+  if (interrupt_pending_ && !dut_->irq_req_i) raise_interrupt();
+  return true;
+}
+
+void TopBench::check_against_reference() {
+  if (!reference_) return;
+  int mismatches = 0;
+  auto compare = [&](const std::string& what, uint64_t expected, uint64_t actual) {
+    if (expected != actual && ++mismatches <= 8) {
+      fail("against the run without traps: " + what + " expected " + hex(expected) +
+           " actual " + hex(actual));
+    }
+  };
+  for (uint32_t word = 0; word < nvp::kTcmWords; word++) {
+    compare("TCM word " + hex(word), reference_->tcm(word), model_->tcm(word));
+  }
+  for (int reg = 0; reg < nvp::kRegs; reg++) {
+    for (int elem = 0; elem < nvp::kElems; elem++) {
+      compare("v" + std::to_string(reg) + "[" + std::to_string(elem) + "]",
+              reference_->vreg(reg, elem), model_->vreg(reg, elem));
+    }
+  }
+  for (int vec = 0; vec < 8; vec++) {
+    for (int elem = 0; elem < nvp::kLanes; elem++) {
+      uint64_t low[2];
+      uint16_t high[2];
+      reference_->accumulator(vec, elem, low[0], high[0]);
+      model_->accumulator(vec, elem, low[1], high[1]);
+      const std::string name = "acc" + std::to_string(vec) + "[" + std::to_string(elem) + "]";
+      compare(name + " low", low[0], low[1]);
+      compare(name + " high", high[0], high[1]);
+    }
+  }
+  for (int n = 0; n < nvp::kAregs; n++) {
+    compare("A" + std::to_string(n) + ".ADDR", reference_->areg(n).addr, model_->areg(n).addr);
+  }
+  compare("MODE", reference_->mode(), model_->mode());
+  compare("FLAGS", reference_->flag_bits(), model_->flag_bits());
+  compare("commits", reference_->commits(), model_->commits());
+}
+
+void TopBench::report_traps(const std::string& results_file) {
+  char line[320];
+  std::snprintf(line, sizeof line,
+                "%s trap points %llu (protection %llu, watchpoint %llu, interrupt %llu, halt "
+                "%llu, abort %llu), entry latency worst %llu cycles over %llu measured "
+                "(interrupts and halts), limit %llu\n",
+                test_.c_str(), static_cast<unsigned long long>(stats_.total()),
+                static_cast<unsigned long long>(stats_.by_cause[1]),
+                static_cast<unsigned long long>(stats_.by_cause[3]),
+                static_cast<unsigned long long>(stats_.by_cause[4]),
+                static_cast<unsigned long long>(stats_.by_cause[5]),
+                static_cast<unsigned long long>(stats_.by_cause[6]),
+                static_cast<unsigned long long>(stats_.worst),
+                static_cast<unsigned long long>(stats_.measured),
+                static_cast<unsigned long long>(kEntryLimit));
+  std::fputs(line, stdout);
+  if (FILE* file = std::fopen(results_file.c_str(), "a")) {
+    std::fputs(line, file);
+    std::fclose(file);
+  } else {
+    fail("cannot write " + results_file);
+  }
+}
