@@ -541,6 +541,12 @@ Model::Model() : impl_(new Impl) { impl_->reset_control(); }
 
 Model::~Model() { delete impl_; }
 
+std::unique_ptr<Model> Model::clone() const {
+  std::unique_ptr<Model> copy(new Model());
+  *copy->impl_ = *impl_;
+  return copy;
+}
+
 void Model::reset() { impl_->reset_control(); }
 
 void Model::push(const Command& command) { impl_->decode_push(command); }

@@ -5,6 +5,7 @@
 #include <cstddef>
 #include <cstdint>
 #include <deque>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -121,6 +122,8 @@ class Model {
   ~Model();
   Model(const Model&) = delete;
   Model& operator=(const Model&) = delete;
+  // Copy of the whole state, commands and trap state included
+  std::unique_ptr<Model> clone() const;
 
   // Reset: control state to reset values; registers, accumulators and TCM keep their contents
   void reset();

@@ -10,15 +10,18 @@ TOP_TESTS := fir \
   geta_ret lsu_modes mac_element_postmod loop_rejected_in_body kernel_twice \
   setvl_in_flight store_same_word \
   random_1 random_2 random_3 random_4 random_5 random_6 \
-  reset_mid reset_mid_fir reset_first
+  reset_mid reset_mid_fir reset_first \
+  trap_random_1 trap_random_2 trap_random_3 trap_random_4 trap_fir trap_loop_points \
+  trap_review trap_abort trap_reset
 
 # Cases the binary knows that test-top leaves out on purpose: a program from a
 # file, and one random program on the seed given with +seed=
 TOP_EXTRA := file random
 
 TOP_SV := dv/top/top.vlt dv/top/tb_top.sv
-TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/model/nvp_model.cpp dv/model/nvp_model_trap.cpp dv/top/top_host.cpp \
-  dv/programs/programs.cpp dv/programs/random_program.cpp
+TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/top/top_host.cpp dv/top/top_traps.cpp \
+  dv/model/nvp_model.cpp dv/model/nvp_model_trap.cpp dv/programs/programs.cpp \
+  dv/programs/random_program.cpp
 TOP_INCLUDES := -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/programs
 TOP_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --build-jobs 4 \

@@ -474,12 +474,27 @@ void TopBench::load(const nvp::Program& program, const Traffic& traffic, bool me
   model_.reset(new nvp::Model());
   reference_.reset(new nvp::Model());
   program_name_ = program.name;
+  plan_ = plan;
+
+  // Regions, watchpoints and interrupt enables go in while the unit is idle, before any command
+  // is offered. A program loaded in reset gets no host handler.
+  commands_.clear();
+  command_offered_ = false;
+  if (!in_reset_window()) {
+    for (size_t index = 0; index < plan_.regions.size(); index++) {
+      write_region(static_cast<int>(index), plan_.regions[index]);
+    }
+    for (size_t index = 0; index < plan_.watchpoints.size(); index++) {
+      write_watchpoint(static_cast<int>(index), plan_.watchpoints[index]);
+    }
+    apb_write(kRegIrqEn, 0x3);
+  }
+
   commands_ = program.commands;
   result_counts_ = nvp::result_counts(commands_);
   traffic_ = traffic;
   measure_mac_ = measure_mac;
   mac_ = MacWindow{};
-  plan_ = plan;
 
   // The reference runs the program without a trap, for the totals and the final image. A
   // reference that traps anyway has a fault the host cannot remove, and the host aborts there.
@@ -511,23 +526,44 @@ void TopBench::load(const nvp::Program& program, const Traffic& traffic, bool me
   last_state_ = nvp::Committed{};
   last_state_.mode = model_->mode();
 
-  // Regions and watchpoints go in while the unit is idle. A program loaded in reset gets no
-  // host handler.
   load_cycle_ = cycle_;
   next_interrupt_ = 0;
   next_halt_ = 0;
   aborted_ = false;
   abort_done_ = false;
   irq_seen_ = false;
-  if (in_reset_window()) return;
-  for (size_t index = 0; index < plan_.regions.size(); index++) {
-    write_region(static_cast<int>(index), plan_.regions[index]);
-  }
-  for (size_t index = 0; index < plan_.watchpoints.size(); index++) {
-    write_watchpoint(static_cast<int>(index), plan_.watchpoints[index]);
-  }
-  apb_write(kRegIrqEn, 0x3);
+  reset_hit_ = false;
+  traps_at_load_ = stats_.total();
+}
+
+// More commands for the same model, after an abort. Totals come from a copy of the model.
+void TopBench::append(const nvp::Program& program) {
+  program_name_ = program.name;
+  commands_ = program.commands;
+  result_counts_ = nvp::result_counts(commands_);
+  for (const nvp::Command& command : commands_) model_->push(command);
+  reference_.reset();
+  plan_ = HostPlan{};
+
+  std::unique_ptr<nvp::Model> scratch = model_->clone();
+  nvp::Committed state{};
+  uint64_t more = 0;
+  while (more < 50'000'000 && scratch->commit(state)) more++;
+  uint32_t value = 0;
+  uint64_t results = 0;
+  while (scratch->pop_result(value)) results++;
+  expected_commits_ = commits_ + more;
+  expected_results_ = results_received_ + results;
+  expect_trap_end_ = scratch->trapped();
+  check_result_rule();
+
+  next_command_ = 0;
+  command_offered_ = false;
+  results_outstanding_ = 0;
+  last_commit_cycle_ = cycle_;
   load_cycle_ = cycle_;
+  aborted_ = false;
+  tag_known_ = false;
 }
 
 void TopBench::drop_traffic() {
@@ -571,6 +607,7 @@ bool TopBench::run(uint64_t cycle_limit) {
       return false;
     }
   }
+  if (reset_hit_) return failures_ == 0;
   return finish();
 }
 
@@ -603,6 +640,8 @@ bool TopBench::finish() {
   check_committed_registers();
   check_irq_status();
   if (!aborted_ && !expect_trap_end_) check_against_reference();
+  expect_equal("traps taken, as the model counts them", model_->traps(),
+               stats_.total() - traps_at_load_);
   apb_write(kRegIrqEn, 0);
   return failures_ == 0;
 }

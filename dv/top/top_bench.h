@@ -39,6 +39,7 @@ struct HostPlan {
   int stopped_writes_percent = 0;    // MODE, FLAGS and HALT written while trapped
   int abort_at_trap = -1;            // trap number at which the handler aborts instead
   uint64_t abort_at_cycle = 0;       // cycle after load() of an ABORT while running, 0 for none
+  int reset_after_resume = 0;        // cycles from the first RESUME write to a reset, 0 for none
 };
 
 struct TrapStats {
@@ -87,6 +88,7 @@ class TopBench {
   // Program runs
   void load(const nvp::Program& program, const Traffic& traffic, bool measure_mac = false,
             const HostPlan& plan = HostPlan{});
+  void append(const nvp::Program& program);
   bool run(uint64_t cycle_limit);
   bool run_to_commit(uint64_t commit);
   bool finish();
@@ -99,6 +101,11 @@ class TopBench {
   const MacWindow& mac_window() const { return mac_; }
   const TrapStats& trap_stats() const { return stats_; }
   bool aborted() const { return aborted_; }
+  nvp::Model* model() { return model_.get(); }
+  const HostPlan& plan() const { return plan_; }
+  HostPlan& plan() { return plan_; }
+  bool trap_seen() const { return irq_seen_; }
+  bool reset_hit() const { return reset_hit_; }
   void report_traps(const std::string& results_file);
 
   // Host side of traps
@@ -215,4 +222,6 @@ class TopBench {
   uint32_t last_tag_ = 0;
   bool went_busy_ = false;
   bool rule_broken_ = false;
+  bool reset_hit_ = false;
+  uint64_t traps_at_load_ = 0;
 };

@@ -371,6 +371,13 @@ bool TopBench::handle_trap() {
   irq_seen_ = false;
 
   apb_write(kRegCtrl, kCtrlResume);
+  if (plan_.reset_after_resume > 0) {
+    for (int count = 1; count < plan_.reset_after_resume; count++) tick();
+    set_reset(true);
+    for (int count = 0; count < 3; count++) tick();
+    reset_hit_ = true;
+    return false;
+  }
   model_->resume();
   tag_known_ = false;
   last_commit_cycle_ = cycle_;

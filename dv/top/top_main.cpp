@@ -12,51 +12,18 @@
 #include "nvp_asm.h"
 #include "programs.h"
 #include "top_bench.h"
+#include "top_cases.h"
 #include "verilated.h"
 
 namespace {
 
-constexpr uint32_t kRegId = 0x000;
 constexpr uint32_t kRegFlags = 0x010;
-constexpr uint32_t kRegIrqEn = 0x014;
 constexpr uint32_t kRegMode = 0x020;
 constexpr uint32_t kIdValue = 0x4E561008;
-constexpr uint32_t kModeReset = 64 | (2u << 7) | (1u << 9);
 
 constexpr int kRandomItems = 300;
 constexpr uint32_t kRandomSeeds = 6;
-constexpr uint64_t kCycleBound = 3'000'000;
 constexpr double kFirTarget = 0.90;
-
-struct Options {
-  std::string test;
-  uint32_t seed = 1;
-  std::string results = "build/top/results.txt";
-  std::string program;
-};
-
-using Case = std::function<bool(TopBench&, const Options&)>;
-
-// Reset, identification and the APB error responses, before every case
-void start(TopBench& bench) {
-  bench.reset(4);
-  bench.check_reset_state();
-
-  const uint32_t id = bench.apb_read(kRegId);
-  bench.expect_equal("ID", kIdValue, id);
-  bench.set_slots((id & 0xFF) ? (id & 0xFF) : nvp::kResultSlots);
-
-  bench.apb_write(kRegIrqEn, 0xF, 0x1, true);
-  bench.expect_equal("IRQ_EN after a refused write", 0, bench.apb_read(kRegIrqEn));
-  bench.apb_write(kRegMode, kModeReset, 0xF, false);
-  bench.expect_equal("MODE", kModeReset, bench.apb_read(kRegMode));
-}
-
-bool run_program(TopBench& bench, const nvp::Program& program, const Traffic& traffic) {
-  start(bench);
-  bench.load(program, traffic);
-  return bench.run(kCycleBound);
-}
 
 bool fir(TopBench& bench, const Options& options) {
   start(bench);
@@ -207,6 +174,8 @@ std::map<std::string, Case> cases() {
     };
   }
 
+  add_trap_cases(all);
+
   all["random"] = [](TopBench& bench, const Options& options) {
     return run_program(bench, nvp::random_program(options.seed, kRandomItems), Traffic{30, 40});
   };
@@ -219,6 +188,28 @@ std::map<std::string, Case> cases() {
 }
 
 }  // namespace
+
+// Reset, identification and the APB error responses, before every case
+void start(TopBench& bench) {
+  bench.reset(4);
+  bench.check_reset_state();
+
+  const uint32_t id = bench.apb_read(kRegId);
+  bench.expect_equal("ID", kIdValue, id);
+  bench.set_slots((id & 0xFF) ? (id & 0xFF) : nvp::kResultSlots);
+
+  bench.apb_write(kRegIrqEn, 0xF, 0x1, true);
+  bench.expect_equal("IRQ_EN after a refused write", 0, bench.apb_read(kRegIrqEn));
+  bench.apb_write(kRegMode, kModeReset, 0xF, false);
+  bench.expect_equal("MODE", kModeReset, bench.apb_read(kRegMode));
+}
+
+bool run_program(TopBench& bench, const nvp::Program& program, const Traffic& traffic,
+                 const HostPlan& plan) {
+  start(bench);
+  bench.load(program, traffic, false, plan);
+  return bench.run(kCycleBound);
+}
 
 int main(int argc, char** argv) {
   Options options;

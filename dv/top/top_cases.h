@@ -1,0 +1,29 @@
+// Test cases of the top-level testbench
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <string>
+
+#include "programs.h"
+#include "top_bench.h"
+
+struct Options {
+  std::string test;
+  uint32_t seed = 1;
+  std::string results = "build/top/results.txt";
+  std::string program;
+};
+
+using Case = std::function<bool(TopBench&, const Options&)>;
+
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kRegIrqEn = 0x014;
+constexpr uint32_t kModeReset = 64 | (2u << 7) | (1u << 9);
+constexpr uint64_t kCycleBound = 3'000'000;
+
+void start(TopBench& bench);
+bool run_program(TopBench& bench, const nvp::Program& program, const Traffic& traffic,
+                 const HostPlan& plan = HostPlan{});
+void add_trap_cases(std::map<std::string, Case>& all);

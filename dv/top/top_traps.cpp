@@ -1,0 +1,572 @@
+// Top-level trap cases: random programs and the FIR under interrupts, halts, regions and
+// watchpoints, directed trap points, abort and reset
+#include <algorithm>
+#include <cstdio>
+#include <random>
+#include <vector>
+
+#include "Vtb_top.h"
+#include "nvp_asm.h"
+#include "top_cases.h"
+
+using namespace nvp;
+
+namespace {
+
+constexpr uint32_t kRegTrapCause = 0x030;
+constexpr uint32_t kTrapSeeds = 4;
+
+Region deny(uint32_t base, uint32_t words, bool load, bool store) {
+  return Region{base, base + 4 * words, true, load, store};
+}
+
+Watchpoint watch_word(uint32_t address, bool load, bool store) {
+  return Watchpoint{address, 0xFFFFFFFCu, true, load, store};
+}
+
+// Request cycles with gaps drawn from [low, high)
+std::vector<uint64_t> request_cycles(std::mt19937& random, uint64_t first, uint64_t until,
+                                     uint32_t low, uint32_t high) {
+  std::vector<uint64_t> cycles;
+  for (uint64_t cycle = first; cycle < until; cycle += low + random() % (high - low)) {
+    cycles.push_back(cycle);
+  }
+  return cycles;
+}
+
+void fill(Program& program, uint32_t byte_address, uint32_t words, uint32_t seed) {
+  std::mt19937 random(seed);
+  for (uint32_t i = 0; i < words; ++i) {
+    program.tcm_init.push_back({byte_address / 4 + i, static_cast<uint32_t>(random())});
+  }
+}
+
+void set_register(Program& program, uint32_t reg, uint32_t seed) {
+  std::mt19937 random(seed);
+  for (uint32_t elem = 0; elem < kElems; ++elem) {
+    program.vreg_init.push_back({reg, elem, static_cast<uint32_t>(random())});
+  }
+}
+
+struct Step {
+  Program program;
+  HostPlan plan;
+  Traffic traffic;
+};
+
+// Runs each step from reset and reports the trap points of the whole case
+bool run_steps(TopBench& bench, const Options& options, const std::vector<Step>& steps) {
+  bool passed = true;
+  for (const Step& step : steps) {
+    passed = run_program(bench, step.program, step.traffic, step.plan) && passed;
+  }
+  bench.report_traps(options.results);
+  return passed && bench.failures() == 0;
+}
+
+// One program under an interrupt at every delay of a sweep, each run from reset
+void sweep(std::vector<Step>& steps, const Program& program, const HostPlan& base,
+           uint64_t first, uint64_t last, uint64_t step) {
+  for (uint64_t delay = first; delay <= last; delay += step) {
+    Step run{program, base, Traffic{}};
+    run.plan.interrupts.push_back(delay);
+    steps.push_back(run);
+  }
+}
+
+HostPlan random_plan(uint32_t seed, uint64_t until) {
+  std::mt19937 random(seed);
+  HostPlan plan;
+  plan.interrupts = request_cycles(random, 40, until, 60, 400);
+  plan.halts = request_cycles(random, 300, until, 400, 1500);
+  plan.regions.push_back(deny(0x5000 + 4 * (random() % 0x1000), 16, true, true));
+  plan.watchpoints.push_back(watch_word(0x5000 + 4 * (random() % 0x1000), true, true));
+  plan.rearm_percent = 60;
+  plan.rearm_low = 0x5000;
+  plan.rearm_high = 0xB000;
+  plan.hold_request_percent = 15;
+  plan.stopped_writes_percent = 20;
+  return plan;
+}
+
+// Loads through three pointers stepped once per iteration of their own level, so that one
+// address belongs to one iteration. The watchpoints sit in the last outer iteration and in
+// the last middle iteration, the region in the last innermost iteration of all.
+Step last_iterations() {
+  Step step;
+  Program& p = step.program;
+  p.name = "trap_last_iterations";
+  fill(p, 0x6000, 0x800, 61);
+  set_register(p, 1, 62);
+  auto& c = p.commands;
+  c.push_back(setvl(16));
+  c.push_back(seta(1, 0x6000));
+  c.push_back(seta(2, 0x7000));
+  c.push_back(seta(3, 0x8000));
+  c.push_back(seta(4, 0x9000));
+  c.push_back(seta(5, 0x9800));
+  c.push_back(vmacs(0, 0, 0, 0, kSrcScalar, 0));
+  c.push_back(loop(3, 8));
+  c.push_back(vld(4, 1, kUnitStride, false, true, 64));
+  c.push_back(loop(2, 5));
+  c.push_back(vld(5, 2, kUnitStride, false, true, 64));
+  c.push_back(loop(4, 2));
+  c.push_back(vld(6, 3, kUnitStride, false, true, 64));
+  c.push_back(vmac(0, 6, 0, 0, kSrcScalar, 0x10000000));
+  c.push_back(vst(5, 4, kUnitStride, false, true, 64));
+  c.push_back(vst(4, 5, kUnitStride, false, true, 64));
+  c.push_back(vrdacc(7, 0));
+  c.push_back(vst(7, 5));
+  step.plan.watchpoints.push_back(watch_word(0x6000 + 2 * 64 + 4 * 5, true, false));
+  step.plan.watchpoints.push_back(watch_word(0x7000 + 5 * 64 + 4 * 15, true, false));
+  step.plan.regions.push_back(deny(0x8000 + 23 * 64 + 4 * 7, 1, true, false));
+  step.traffic = Traffic{10, 20};
+  return step;
+}
+
+// The load is the last entry of the inner and the outer body, and traps at its last element
+// in the last inner iteration of the second outer iteration, where the outer loop wraps
+Step last_element_wrap() {
+  Step step;
+  Program& p = step.program;
+  p.name = "trap_last_element_wrap";
+  fill(p, 0x6000, 0x1000, 63);
+  set_register(p, 1, 64);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0x6000));
+  c.push_back(seta(2, 0xA000));
+  c.push_back(loop(3, 3));
+  c.push_back(vmacs(3, 1, 0, 2, kSrcScalar, 0x20000000, MacOptions{-1, -1, true}));
+  c.push_back(loop(4, 1));
+  c.push_back(vld(2, 1, kUnitStride, false, true, 256));
+  c.push_back(vst(2, 2, kUnitStride, false, true, 256));
+  c.push_back(vst(3, 2));
+  step.plan.watchpoints.push_back(watch_word(0x6000 + 7 * 256 + 4 * 63, true, false));
+  step.traffic = Traffic{10, 20};
+  return step;
+}
+
+// A 12-word circular buffer entered at offset 40 wraps at element 2 of group 0. The watchpoint
+// on offset 4 matches elements 3, 15, 27 and so on, and the region on offset 8 stops the store.
+Step circular_wrap() {
+  Step step;
+  Program& p = step.program;
+  p.name = "trap_circular_wrap";
+  fill(p, 0x9000, 64, 65);
+  set_register(p, 2, 66);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(setab(1, 0x9000, 48));
+  c.push_back(seta(1, 0x9000 + 40));
+  c.push_back(vld(1, 1, kUnitStride, true, true, 44));
+  c.push_back(vst(2, 1, kUnitStride, true, true, -8));
+  c.push_back(vld(3, 1, kStrided, true, false, 0, -4));
+  c.push_back(seta(2, 0x9100));
+  c.push_back(vst(1, 2, kUnitStride, false, true, 256));
+  c.push_back(vst(3, 2));
+  c.push_back(geta(1));
+  step.plan.watchpoints.push_back(watch_word(0x9000 + 4, true, false));
+  step.plan.regions.push_back(deny(0x9000 + 8, 1, false, true));
+  return step;
+}
+
+// The MAC and readout chained behind a load whose group 2 faults at element 20
+Step chained_consumer() {
+  Step step;
+  Program& p = step.program;
+  p.name = "trap_chained_consumer";
+  fill(p, 0xA000, 512, 67);
+  set_register(p, 8, 68);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(2, 0xA000));
+  c.push_back(seta(3, 0xA400));
+  c.push_back(vmacs(0, 0, 0, 1, kSrcScalar, 0));
+  c.push_back(vld(8, 2, kUnitStride, false, true, 256));
+  c.push_back(vmac(0, 8, 0, 1, kSrcScalar, 0x30000000));
+  c.push_back(vrdacc(9, 1));
+  c.push_back(valu(kVadd, 10, 9, 8, kSrcVector));
+  c.push_back(vst(10, 3, kUnitStride, false, true, 256));
+  c.push_back(vld(8, 2));
+  c.push_back(vmul(11, 8, 9, kSrcVector));
+  c.push_back(vst(11, 3));
+  step.plan.regions.push_back(deny(0xA000 + 4 * 20, 1, true, false));
+  step.plan.watchpoints.push_back(watch_word(0xA100 + 4 * 45, true, false));
+  return step;
+}
+
+// R1: LOOP 3 {A B C D} then LOOP 8 {E F G H}, with B trapping in the last iteration
+Program review_r1() {
+  Program p;
+  p.name = "trap_r1";
+  fill(p, 0x6000, 0x800, 71);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0x6000));
+  c.push_back(seta(2, 0x7000));
+  c.push_back(seta(0, 0));
+  c.push_back(loop(3, 4));
+  c.push_back(adda(0, 1));
+  c.push_back(vld(1, 1, kUnitStride, false, true, 256));
+  c.push_back(vst(1, 2, kUnitStride, false, true, 256));
+  c.push_back(adda(0, 2));
+  c.push_back(loop(8, 4));
+  c.push_back(adda(0, 4));
+  c.push_back(vld(2, 1, kUnitStride, false, true, 256));
+  c.push_back(vst(2, 2, kUnitStride, false, true, 256));
+  c.push_back(adda(0, 8));
+  c.push_back(geta(0));
+  return p;
+}
+
+// R3: a load whose group 2 faults at element 18
+Program review_r3() {
+  Program p;
+  p.name = "trap_r3";
+  fill(p, 0x6000, 0x400, 73);
+  set_register(p, 3, 74);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0x6000));
+  c.push_back(seta(2, 0x6800));
+  c.push_back(vst(3, 2, kUnitStride, false, true, 256));
+  c.push_back(vld(1, 1, kUnitStride, false, true, 256));
+  c.push_back(vld(2, 1));
+  c.push_back(vst(1, 2, kUnitStride, false, true, 256));
+  c.push_back(vst(2, 2));
+  return p;
+}
+
+// R4: a store with a stride of 16 words puts every element in one bank, then a load waits
+Program review_r4() {
+  Program p;
+  p.name = "trap_r4";
+  fill(p, 0x4000, 0x1000, 75);
+  set_register(p, 5, 76);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0x4000));
+  c.push_back(seta(2, 0x4040));
+  c.push_back(vst(5, 1, kStrided, false, false, 0, 64));
+  c.push_back(vld(6, 2, kStrided, false, false, 0, 64));
+  c.push_back(vst(5, 2, kStrided, false, false, 0, 68));
+  c.push_back(vld(7, 1, kStrided, false, false, 0, 64));
+  c.push_back(seta(3, 0x8000));
+  c.push_back(vst(6, 3, kUnitStride, false, true, 256));
+  c.push_back(vst(7, 3));
+  return p;
+}
+
+// R5: the load hits a watchpoint in group 5 and the MAC behind it reads its destination
+Program review_r5() {
+  Program p;
+  p.name = "trap_r5";
+  fill(p, 0x6000, 0x200, 77);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0x6000));
+  c.push_back(seta(2, 0x6400));
+  c.push_back(vmacs(0, 0, 0, 0, kSrcScalar, 0));
+  c.push_back(vld(1, 1));
+  c.push_back(vmac(0, 1, 1, 0, kSrcVector));
+  c.push_back(vrdacc(2, 0));
+  c.push_back(vst(2, 2));
+  return p;
+}
+
+// R12: a store whose watchpoint is at element 13; lanes 8 to 12 land before the trap
+Program review_r12() {
+  Program p;
+  p.name = "trap_r12";
+  fill(p, 0x6000, 0x100, 79);
+  set_register(p, 4, 80);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0x6000));
+  c.push_back(vst(4, 1));
+  c.push_back(vld(5, 1));
+  c.push_back(seta(2, 0x6200));
+  c.push_back(vst(5, 2));
+  return p;
+}
+
+// 2-1: a Q31 VMAC whose element operand is v3[2] and whose destination is v3
+Program review_2_1() {
+  Program p;
+  p.name = "trap_2_1";
+  fill(p, 0x6000, 0x200, 81);
+  set_register(p, 3, 82);
+  set_register(p, 4, 83);
+  MacOptions element;
+  element.ar = 4;
+  element.wb = true;
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0x6000));
+  c.push_back(seta(4, 2));
+  c.push_back(vld(5, 1, kUnitStride, false, true, 256));
+  c.push_back(vmacs(3, 4, 3, 0, kSrcElement, 0, element));
+  c.push_back(vld(6, 1, kUnitStride, false, true, 256));
+  c.push_back(vmac(3, 6, 3, 0, kSrcElement, 0, element));
+  c.push_back(vst(3, 1));
+  return p;
+}
+
+// 2-2: VL 8, so every load and store is one group that issues whole
+Program review_2_2() {
+  Program p;
+  p.name = "trap_2_2";
+  fill(p, 0x6000, 0x800, 84);
+  auto& c = p.commands;
+  c.push_back(setvl(8));
+  c.push_back(setab(1, 0x6000, 0x800));
+  c.push_back(seta(1, 0x6000));
+  c.push_back(setab(2, 0x7000, 0x800));
+  c.push_back(seta(2, 0x7000));
+  c.push_back(loop(200, 4));
+  c.push_back(vld(1, 1, kUnitStride, true, true, 32));
+  c.push_back(vld(2, 1, kUnitStride, true, true, 32));
+  c.push_back(vst(1, 2, kUnitStride, true, true, 32));
+  c.push_back(vst(2, 2, kUnitStride, true, true, 32));
+  return p;
+}
+
+// 2-3: a watchpoint on element 16 of a load
+Program review_2_3() {
+  Program p;
+  p.name = "trap_2_3";
+  fill(p, 0x6000, 0x200, 85);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0x6000));
+  c.push_back(seta(2, 0x6400));
+  c.push_back(vld(1, 1));
+  c.push_back(vst(1, 2));
+  return p;
+}
+
+// A long outermost body that fills the loop buffer slowly
+Program buffer_fill() {
+  Program p;
+  p.name = "trap_buffer_fill";
+  fill(p, 0x6000, 0x1000, 86);
+  auto& c = p.commands;
+  c.push_back(setvl(24));
+  c.push_back(setab(1, 0x6000, 0x1000));
+  c.push_back(seta(1, 0x6000));
+  c.push_back(seta(2, 0x8000));
+  c.push_back(vmacs(0, 0, 0, 0, kSrcScalar, 0));
+  c.push_back(loop(4, 40));
+  for (int i = 0; i < 10; ++i) {
+    c.push_back(vld(1 + i % 4, 1, kUnitStride, true, true, 96));
+    c.push_back(vmac(0, 1 + i % 4, 0, 0, kSrcScalar, 0x01000000 * (i + 1)));
+    c.push_back(i % 3 == 2 ? loop(2, 1) : adda(3, 4));
+    c.push_back(vst(1 + i % 4, 2, kUnitStride, false, true, 96));
+  }
+  c.push_back(vrdacc(9, 0));
+  c.push_back(vst(9, 2));
+  return p;
+}
+
+bool trap_random(TopBench& bench, const Options& options, uint32_t seed) {
+  const Program program = random_program(200 + seed, 300);
+  const HostPlan plan = random_plan(seed, 30000);
+  const bool passed = run_program(bench, program, Traffic{20, 30}, plan);
+  bench.report_traps(options.results);
+  return passed;
+}
+
+// The FIR with a watchpoint on the last element of one delay-line vector, which one tap load
+// reads in every sample, and interrupts and halts throughout
+bool trap_fir(TopBench& bench, const Options& options) {
+  std::mt19937 random(options.seed + 90);
+  HostPlan plan;
+  plan.interrupts = request_cycles(random, 500, 180000, 1500, 4000);
+  plan.halts = request_cycles(random, 2000, 180000, 6000, 14000);
+  plan.watchpoints.push_back(watch_word(kFirDelayBase + 77 * 256 + 4 * 63, true, false));
+  plan.stopped_writes_percent = 10;
+  const bool passed =
+      run_program(bench, fir_q31(fir_data(options.seed)), Traffic{5, 10}, plan);
+  bench.report_traps(options.results);
+  return passed;
+}
+
+bool trap_loop_points(TopBench& bench, const Options& options) {
+  std::vector<Step> steps = {last_iterations(), last_element_wrap(), circular_wrap(),
+                             chained_consumer()};
+
+  // The same programs with interrupts on top
+  std::mt19937 random(options.seed + 91);
+  for (size_t index = 0; index < 4; ++index) {
+    Step step = steps[index];
+    step.plan.interrupts = request_cycles(random, 10, 4000, 20, 120);
+    steps.push_back(step);
+  }
+
+  // Interrupts while the loop buffer fills, commands arriving slowly
+  Step filling{buffer_fill(), HostPlan{}, Traffic{70, 10}};
+  filling.plan.interrupts = request_cycles(random, 10, 20000, 10, 90);
+  steps.push_back(filling);
+  return run_steps(bench, options, steps);
+}
+
+bool trap_review(TopBench& bench, const Options& options) {
+  std::vector<Step> steps;
+
+  // R1: B traps in the third iteration, while fetch may already fill E and F
+  {
+    Step step{review_r1(), HostPlan{}, Traffic{}};
+    step.plan.watchpoints.push_back(watch_word(0x6000 + 2 * 256 + 4 * 9, true, false));
+    steps.push_back(step);
+    step.traffic = Traffic{0, 60};
+    steps.push_back(step);
+  }
+
+  // R3: an interrupt at every cycle around the load whose group 2 faults at element 18
+  {
+    HostPlan plan;
+    plan.regions.push_back(deny(0x6000 + 4 * 18, 1, true, false));
+    sweep(steps, review_r3(), plan, 20, 80, 2);
+  }
+
+  // R4: interrupts while one bank holds 64 queued words
+  sweep(steps, review_r4(), HostPlan{}, 20, 140, 4);
+
+  // R5 and R12 with their watchpoints, alone and under an interrupt sweep
+  {
+    HostPlan plan;
+    plan.watchpoints.push_back(watch_word(0x6000 + 4 * 40, true, false));
+    steps.push_back(Step{review_r5(), plan, Traffic{}});
+    sweep(steps, review_r5(), plan, 20, 80, 4);
+  }
+  {
+    HostPlan plan;
+    plan.watchpoints.push_back(watch_word(0x6000 + 4 * 13, false, true));
+    steps.push_back(Step{review_r12(), plan, Traffic{}});
+    sweep(steps, review_r12(), plan, 20, 70, 3);
+  }
+
+  // 2-1: interrupts at every cycle across the MACs that read and write v3
+  sweep(steps, review_2_1(), HostPlan{}, 20, 90, 1);
+
+  // 2-2: dense interrupts at VL 8, each entry within the limit
+  {
+    Step step{review_2_2(), HostPlan{}, Traffic{}};
+    std::mt19937 random(options.seed + 92);
+    step.plan.interrupts = request_cycles(random, 30, 6000, 5, 60);
+    steps.push_back(step);
+  }
+
+  // 2-3: the watchpoint on element 16 with an interrupt before and after group 2 issues
+  {
+    HostPlan plan;
+    plan.watchpoints.push_back(watch_word(0x6000 + 4 * 16, true, false));
+    plan.hold_request_percent = 50;
+    sweep(steps, review_2_3(), plan, 15, 60, 1);
+  }
+  return run_steps(bench, options, steps);
+}
+
+// ABORT while running and while trapped, each followed by a program that must run normally
+bool trap_abort(TopBench& bench, const Options& options) {
+  Program after = random_program(300, 60);
+  after.name = "after_abort";
+  after.tcm_init.clear();
+  after.vreg_init.clear();
+
+  bool passed = true;
+  for (uint64_t at : {300u, 1200u, 2500u}) {
+    HostPlan plan = random_plan(options.seed + static_cast<uint32_t>(at), 6000);
+    plan.abort_at_cycle = at;
+    start(bench);
+    bench.load(random_program(301 + static_cast<uint32_t>(at), 300), Traffic{20, 30}, false,
+               plan);
+    passed = bench.run(kCycleBound) && passed;
+    if (!bench.aborted()) bench.fail("no abort at cycle " + std::to_string(at));
+    bench.append(after);
+    passed = bench.run(kCycleBound) && passed;
+  }
+  for (int trap : {1, 4}) {
+    HostPlan plan = random_plan(options.seed + 7 + static_cast<uint32_t>(trap), 8000);
+    plan.abort_at_trap = trap;
+    start(bench);
+    bench.load(random_program(310 + static_cast<uint32_t>(trap), 300), Traffic{20, 30}, false,
+               plan);
+    passed = bench.run(kCycleBound) && passed;
+    if (!bench.aborted()) bench.fail("no abort at trap " + std::to_string(trap));
+    bench.append(after);
+    passed = bench.run(kCycleBound) && passed;
+  }
+  bench.report_traps(options.results);
+  return passed && bench.failures() == 0;
+}
+
+// Reset while an interrupt entry runs and right after a RESUME, then an APB access in the first
+// cycle after reset and the whole program again
+bool trap_reset(TopBench& bench, const Options& options) {
+  const Program program = review_r3();
+  HostPlan plan;
+  plan.regions.push_back(deny(0x6000 + 4 * 18, 1, true, false));
+  int in_entry = 0;
+
+  auto after_reset = [&bench, &program, &plan]() {
+    bench.drop_traffic();
+    bench.set_reset(false);
+    bench.tick();
+    bench.tick();
+    bench.apb_start(false, kRegTrapCause, 0, 0);
+    bench.tick();
+    for (int count = 0; count < 4 && bench.apb_busy(); count++) bench.tick();
+    if (bench.apb_busy()) {
+      bench.fail("APB read in the first cycle after reset did not complete");
+      bench.apb_abort();
+    } else {
+      bench.expect_equal("TRAP_CAUSE read in the first cycle after reset", 0, bench.apb_rdata());
+    }
+    bench.check_reset_state();
+    bench.load(program, Traffic{}, false, plan);
+    return bench.run(kCycleBound);
+  };
+
+  bool passed = true;
+  for (uint32_t delay = 0; delay < 12; delay++) {
+    start(bench);
+    bench.load(program, Traffic{}, false, plan);
+    for (int count = 0; count < 40; count++) bench.tick();
+    bench.raise_interrupt();
+    for (uint32_t count = 0; count <= delay; count++) bench.tick();
+    if (!bench.trap_seen()) in_entry++;
+    bench.set_reset(true);
+    for (int count = 0; count < 3; count++) bench.tick();
+    passed = after_reset() && passed;
+  }
+  if (in_entry == 0) bench.fail("no reset landed inside an entry");
+
+  // Reset one to eight cycles after the RESUME write
+  for (uint32_t delay = 1; delay <= 8; delay++) {
+    start(bench);
+    bench.load(program, Traffic{}, false, plan);
+    bench.plan().reset_after_resume = static_cast<int>(delay);
+    bench.run(kCycleBound);
+    if (!bench.reset_hit()) bench.fail("no trap to reset after");
+    passed = after_reset() && passed;
+  }
+  bench.report_traps(options.results);
+  return passed && bench.failures() == 0;
+}
+
+}  // namespace
+
+void add_trap_cases(std::map<std::string, Case>& all) {
+  for (uint32_t seed = 1; seed <= kTrapSeeds; seed++) {
+    all["trap_random_" + std::to_string(seed)] = [seed](TopBench& bench, const Options& options) {
+      return trap_random(bench, options, seed);
+    };
+  }
+  all["trap_fir"] = trap_fir;
+  all["trap_loop_points"] = trap_loop_points;
+  all["trap_review"] = trap_review;
+  all["trap_abort"] = trap_abort;
+  all["trap_reset"] = trap_reset;
+}
