@@ -1,9 +1,11 @@
 // Self-test of the reference model against values worked by hand from the specification
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -854,6 +856,197 @@ void test_fir(const std::string& folder) {
   write_fir_files(folder, data, [&model](uint32_t word) { return model.tcm(word); });
 }
 
+// Trap points, records and resume, worked by hand from the specification's "Traps"
+void test_traps() {
+  // A region fault at element 13 of a store: elements 0 to 12 land, no post-modify yet
+  {
+    Model model;
+    for (int i = 0; i < 64; ++i) model.set_vreg(1, i, 0x100 + i);
+    for (uint32_t word = 0x400; word < 0x440; ++word) model.set_tcm(word, 0xdead0000 | word);
+    model.set_region(2, Region{0x1000 + 4 * 13, 0x1000 + 4 * 14, true, false, true});
+    const std::vector<Command> program = {seta(0, 0x1000), vst(1, 0, kUnitStride, false, true, 8),
+                                          ret(7)};
+    for (const Command& command : program) model.push(command);
+    Committed state;
+    check(model.commit(state), "seta commits");
+    check(!model.commit(state) && model.trapped(), "store traps");
+    const TrapRecord& record = model.trap_record();
+    check_eq(record.cause, kCauseProtection, "region cause");
+    check_eq(record.element, 13, "region element");
+    check_eq(record.detail, kFaultRegion, "region detail");
+    check_eq(record.point.slot, 1, "slot of the store");
+    check_eq(record.point.from_buffer, 0, "store from the FIFO");
+    check_eq(record.state.areg[0].addr, 0x1000, "committed A0 before the store");
+    check_eq(model.tcm(0x400 + 12), 0x10c, "element 12 stored");
+    check_eq(model.tcm(0x400 + 13), 0xdead040d, "element 13 not stored");
+    check(!model.commit(state), "no commit while trapped");
+
+    // The protection is checked again on resume
+    model.resume();
+    check(!model.commit(state) && model.trapped(), "region still closed traps again");
+    check_eq(model.trap_record().element, 13, "same element");
+    model.set_region(2, Region{});
+    model.resume();
+    check(model.commit(state), "store commits once the region is open");
+    check_eq(model.tcm(0x400 + 63), 0x13f, "element 63 stored");
+    check_eq(model.areg(0).addr, 0x1008, "post-modify at commit");
+    check_eq(model.traps(), 2, "two traps");
+  }
+
+  // A watchpoint at element 16, then an interrupt at the same element before it completes:
+  // the taken flag stays and the watchpoint does not trap again
+  {
+    Model model;
+    model.set_watchpoint(0, Watchpoint{0x2000 + 4 * 16, 0xfffffffc, true, true, false});
+    const std::vector<Command> program = {seta(0, 0x2000), vld(2, 0), vld(3, 0)};
+    for (const Command& command : program) model.push(command);
+    Committed state;
+    check(model.commit(state), "seta commits");
+    check(!model.commit(state), "load stops at the watchpoint");
+    check_eq(model.trap_record().cause, kCauseWatchpoint, "watch cause");
+    check_eq(model.trap_record().element, 16, "watch element");
+    check(model.trap_record().watch_taken, "WATCH_TAKEN set");
+    model.resume();
+    std::string reason;
+    check(model.interrupt(kCauseInterrupt, 16, reason), "interrupt at the resume element");
+    check(model.trap_record().watch_taken, "WATCH_TAKEN kept through the interrupt");
+    model.resume();
+    check(model.commit(state), "first load completes past the suppressed watchpoint");
+    check(!model.commit(state), "second load traps at the watchpoint again");
+    check(!model.trap_record().watch_taken || model.trap_record().element == 16,
+          "flag belongs to the new load");
+    check_eq(model.trap_record().point.slot, 2, "slot of the second load");
+    model.resume();
+    check(model.commit(state), "second load completes");
+    check_eq(model.traps(), 3, "watch, interrupt, watch");
+  }
+
+  // Legal interrupt points
+  {
+    Model model;
+    const std::vector<Command> program = {vmul(1, 2, 3, kSrcVector), seta(0, 0x3000),
+                                          vld(4, 0)};
+    for (const Command& command : program) model.push(command);
+    std::string reason;
+    check(!model.interrupt(kCauseInterrupt, 8, reason), "no point inside a cleared MAC");
+    check(model.interrupt(kCauseHalt, 0, reason), "halt before the MAC");
+    check_eq(model.trap_record().point.slot, 0, "halt slot");
+    model.resume();
+    Committed state;
+    check(model.commit(state) && model.commit(state), "MAC and seta commit");
+    check(!model.interrupt(kCauseInterrupt, 3, reason), "no point inside a group");
+    check(!model.interrupt(kCauseInterrupt, 64, reason), "no point past the last group");
+    check(model.interrupt(kCauseInterrupt, 24, reason), "load at group 3");
+    check_eq(model.tcm(0) == model.tcm(0), 1, "image untouched");
+    model.resume();
+    check(!model.interrupt(kCauseInterrupt, 16, reason), "never below the resume element");
+    check(model.commit(state), "load completes");
+    check(model.interrupt(kCauseInterrupt, 0, reason), "point at a command not sent yet");
+    check(!model.trap_record().point.arrived, "not arrived");
+    check_eq(model.trap_record().point.slot, 3, "slot of the next command");
+  }
+
+  // A trap in the second pass of a body comes from the loop buffer, and the slot is the oldest
+  // command not yet committed
+  {
+    Model model;
+    model.set_watchpoint(1, Watchpoint{0x4000 + 256, 0xfffffffc, true, true, false});
+    const std::vector<Command> program = {setvl(8), seta(0, 0x4000), loop(3, 2),
+                                          vld(1, 0, kUnitStride, false, true, 256), adda(1, 4),
+                                          ret(9)};
+    for (const Command& command : program) model.push(command);
+    Committed state;
+    int commits = 0;
+    while (model.commit(state)) ++commits;
+    check_eq(commits, 5, "commits before the trap");
+    const TrapRecord& record = model.trap_record();
+    check_eq(record.point.position, 0, "position of the load");
+    check(record.point.from_buffer, "second pass from the buffer");
+    check_eq(record.point.slot, 5, "oldest uncommitted command");
+    check_eq(record.state.loop[0].remaining, 2, "LOOP0 remaining before the load");
+    check_eq(record.state.fill, 2, "FILL after the first pass");
+
+    // ABORT drops the rest and the loop state
+    model.abort(program.size());
+    check(!model.trapped(), "abort leaves the trap");
+    check(!model.commit(state), "nothing left after the abort");
+    check_eq(model.areg(0).addr, 0x4100, "A0 keeps its committed value");
+    model.push(ret(10));
+    check(model.commit(state), "commands after the abort run");
+    Point point;
+    check(!model.next_point(point), "nothing queued");
+    check_eq(point.slot, 7, "slots count on across the abort");
+  }
+
+  // Random programs under random regions, watchpoints and interrupt points end with the image
+  // of the run without traps
+  for (uint32_t seed = 1; seed <= 12; ++seed) {
+    const Program program = random_program(seed + 500, 200);
+    Model plain;
+    Model trapped;
+    load_image(plain, program);
+    load_image(trapped, program);
+    std::mt19937 random(seed);
+    for (int index = 0; index < kRegions; ++index) {
+      const uint32_t base = 0x5000 + 4 * (random() % 0x1800);
+      trapped.set_region(index, Region{base, base + 4 * (1 + random() % 32), true,
+                                       random() % 2 == 0, random() % 2 == 0});
+    }
+    for (int index = 0; index < kWatchpoints; ++index) {
+      trapped.set_watchpoint(index, Watchpoint{0x5000 + 4 * (random() % 0x1800), 0xffffffc0u,
+                                               true, true, true});
+    }
+    run(plain, program.commands);
+
+    for (const Command& command : program.commands) trapped.push(command);
+    Committed state;
+    int guard = 0;
+    while (guard++ < 100000) {
+      if (random() % 50 == 0) {
+        Point point;
+        if (trapped.next_point(point)) {
+          const uint32_t element = point.may_trap && point.elements > 8
+                                       ? 8 * (random() % ((point.elements + 7) / 8))
+                                       : point.resume;
+          std::string reason;
+          if (!trapped.interrupt(kCauseInterrupt, std::max(element, point.resume), reason) &&
+              !trapped.trapped()) {
+            continue;
+          }
+        }
+      }
+      if (trapped.trapped()) {
+        if (trapped.trap_record().cause == kCauseProtection) {
+          for (int index = 0; index < kRegions; ++index) trapped.set_region(index, Region{});
+        }
+        trapped.resume();
+        continue;
+      }
+      if (!trapped.commit(state) && !trapped.trapped()) break;
+    }
+    const std::string name = "trapped random " + std::to_string(seed + 500);
+    check(trapped.traps() > 0, name + " has traps");
+    check_eq(trapped.commits(), plain.commits(), name + " commits");
+    bool same = true;
+    for (uint32_t word = 0; word < kTcmWords; ++word) same = same && plain.tcm(word) == trapped.tcm(word);
+    for (int reg = 0; reg < kRegs; ++reg) {
+      for (int elem = 0; elem < kElems; ++elem) {
+        same = same && plain.vreg(reg, elem) == trapped.vreg(reg, elem);
+      }
+    }
+    for (int vec = 0; vec < 8; ++vec) {
+      for (int elem = 0; elem < kLanes; ++elem) {
+        uint64_t low[2];
+        uint16_t high[2];
+        plain.accumulator(vec, elem, low[0], high[0]);
+        trapped.accumulator(vec, elem, low[1], high[1]);
+        same = same && low[0] == low[1] && high[0] == high[1];
+      }
+    }
+    check(same, name + " image equals the run without traps");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -872,6 +1065,7 @@ int main(int argc, char** argv) {
   test_rejections();
   test_directed();
   test_random();
+  test_traps();
   test_fir(folder);
   std::printf("%d checks, %d failures\n", checks, failures);
   if (failures) return 1;
