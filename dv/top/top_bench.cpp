@@ -226,7 +226,7 @@ void TopBench::sample() {
       result_held_data_ = dut_->res_data_o;
     }
   } else {
-    if (result_held_) fail("res_valid_o dropped before the result was taken");
+    if (result_held_ && !aborting_) fail("res_valid_o dropped before the result was taken");
     result_held_ = false;
     result_idle_cycles_++;
   }

@@ -142,6 +142,8 @@ class TopBench {
   void write_region(int index, const nvp::Region& region);
   void write_watchpoint(int index, const nvp::Watchpoint& watchpoint);
   void host_requests();
+  void stop_sending();
+  void after_abort();
 
   std::unique_ptr<Vtb_top> dut_;
   VerilatedContext* context_;
@@ -222,6 +224,7 @@ class TopBench {
   uint32_t last_tag_ = 0;
   bool went_busy_ = false;
   bool rule_broken_ = false;
+  bool aborting_ = false;
   bool reset_hit_ = false;
   uint64_t traps_at_load_ = 0;
 };

@@ -124,8 +124,8 @@ void TopBench::request_halt() {
 
 // ABORT while running. The host stops sending, so no command is accepted after the write.
 void TopBench::request_abort() {
-  command_offered_ = false;
-  dut_->cmd_valid_i = 0;
+  stop_sending();
+  aborting_ = true;
   const uint64_t write_cycle = cycle_ + 2;
   apb_write(kRegCtrl, kCtrlAbort);
 
@@ -139,6 +139,7 @@ void TopBench::request_abort() {
          std::to_string(kAbortCycles));
   }
   if (dut_->res_valid_o) fail("res_valid_o high after the abort");
+  aborting_ = false;
 
   const uint32_t cause = apb_read(kRegTrapCause);
   expect_equal("TRAP_CAUSE cause after an abort", nvp::kCauseAbort, cause & 7);
@@ -150,13 +151,29 @@ void TopBench::request_abort() {
   expect_equal("STATUS.TRAPPED and HALTED after an abort", 0,
                apb_read(kRegStatus) & kStatusStopped);
   model_->abort(next_command_);
-  commands_.resize(next_command_);
-  result_counts_.resize(next_command_);
+  after_abort();
   stats_.by_cause[nvp::kCauseAbort]++;
   aborted_ = true;
   tag_known_ = false;
   dut_->irq_req_i = 0;
   interrupt_pending_ = false;
+}
+
+// Nothing more is offered, so no command arrives after the ABORT write
+void TopBench::stop_sending() {
+  command_offered_ = false;
+  dut_->cmd_valid_i = 0;
+  commands_.resize(next_command_);
+  result_counts_.resize(next_command_);
+}
+
+// The loop state reads 0 after an abort, and the result counts start again
+void TopBench::after_abort() {
+  last_state_.loop = {};
+  last_state_.fill = 0;
+  last_state_.filling = false;
+  results_outstanding_ = 0;
+  result_held_ = false;
 }
 
 // The record against the model. For protection, binary32 and watchpoint causes the model
@@ -343,18 +360,19 @@ bool TopBench::handle_trap() {
     if (!fixable && !expect_trap_end_) {
       fail("fault detail " + std::to_string(detail) + " that the host cannot remove");
     }
-    command_offered_ = false;
-    dut_->cmd_valid_i = 0;
+    stop_sending();
     dut_->irq_req_i = 0;
     interrupt_pending_ = false;
+    aborting_ = true;
     apb_write(kRegCtrl, kCtrlAbort);
     tick();
     expect_equal("STATUS.TRAPPED and HALTED after ABORT while stopped", 0,
                  apb_read(kRegStatus) & kStatusStopped);
     expect_equal("TRAP_CAUSE kept by ABORT while stopped", cause_word, apb_read(kRegTrapCause));
+    for (int count = 0; count < 2 * kAbortCycles && !dut_->cmd_ready_o; count++) tick();
+    aborting_ = false;
     model_->abort(next_command_);
-    commands_.resize(next_command_);
-    result_counts_.resize(next_command_);
+    after_abort();
     apb_write(kRegIrqStatus, kIrqTrap | kIrqHalt);
     irq_seen_ = false;
     aborted_ = true;

@@ -505,9 +505,8 @@ bool trap_abort(TopBench& bench, const Options& options) {
 // Reset while an interrupt entry runs and right after a RESUME, then an APB access in the first
 // cycle after reset and the whole program again
 bool trap_reset(TopBench& bench, const Options& options) {
-  const Program program = review_r3();
+  Program program = review_2_2();
   HostPlan plan;
-  plan.regions.push_back(deny(0x6000 + 4 * 18, 1, true, false));
   int in_entry = 0;
 
   auto after_reset = [&bench, &program, &plan]() {
@@ -544,6 +543,8 @@ bool trap_reset(TopBench& bench, const Options& options) {
   if (in_entry == 0) bench.fail("no reset landed inside an entry");
 
   // Reset one to eight cycles after the RESUME write
+  program = review_r3();
+  plan.regions.push_back(deny(0x6000 + 4 * 18, 1, true, false));
   for (uint32_t delay = 1; delay <= 8; delay++) {
     start(bench);
     bench.load(program, Traffic{}, false, plan);
