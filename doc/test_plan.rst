@@ -41,14 +41,94 @@ random_1 to _6      Random legal programs with command and result backpressure
 reset_mid,          Reset alone in mid-traffic, then the program again
 reset_mid_fir
 reset_first         A transfer on each port in the first cycle after reset
-model-test          The reference model against hand-worked values
+model-test          The reference model against hand-worked values, trap records
+                    and resume included
 =================== ============================================================
+
+Every top-level run also checks that each commit's tag is the next in age
+order after the previous one (the check restarts after a trap, an abort or a
+reset), every IRQ_STATUS bit with its ``irq_o`` and its write-one-to-clear at
+the end, and the result-slot rule exactly. A program that breaks the rule
+fails at load with the first command a rule-keeping host could never send.
+Loop bodies in the directed and random programs are sized so that they keep
+it.
+
+Traps
+-----
+
+The host model in the top-level harness answers every trap the way a driver
+would. It enables IRQ_EN.TRAP and HALT, and when ``irq_o`` rises it reads
+STATUS, IRQ_STATUS and the trap record, checks them against the model, waits
+for STATUS.QUIESCENT, compares the whole TCM and register file with the model,
+removes the cause, clears IRQ_STATUS and writes CTRL.RESUME.
+
+For a protection fault or a watchpoint the model predicts the trapping
+instruction, the element, the detail, the taken flags, TRAP_POS and the
+committed LOOPn, FILL, An and MODE exactly. For an interrupt, a halt or an
+abort the design chooses the point, so the harness checks that it is one the
+interrupt rule allows: the instruction the model commits next, at its resume
+element or at a later group boundary of a load or store, with no fault of the
+model below it. The model then stops there and runs the elements below the
+point. A region fault is removed by opening every region that denies the
+element, and a watchpoint is left in place because the taken flag suppresses
+it on resume. With a chance set per case the handler then arms a new region or
+watchpoint elsewhere, writes MODE, FLAGS and CTRL.HALT while trapped, or leaves
+``irq_req_i`` high through the resume, which must trap again at once.
+
+Requests come at seeded cycles. An interrupt is held until a trap with cause 4
+is taken, and a request that a fault trap overtook is raised again after the
+resume. Entry latency is the number of cycles from detection (the cycle after
+the sampling edge of ``irq_req_i``, or after the access phase of the CTRL.HALT
+write) to the cycle in which ``irq_o`` rises, which is the cycle STATUS.TRAPPED
+or HALTED rises. Each case prints the worst latency, and one above 32 cycles
+fails the case. The detection cycle of a fault lies inside the unit and is not
+visible at the ports, so fault entries are not timed.
+
+At the end of every run the trapped model's TCM, registers, accumulators,
+address registers, MODE, FLAGS and commit count must equal those of a second
+model that ran the same program without any trap, and the design's TCM,
+registers and committed state must equal the trapped model's. The design's
+accumulators are compared only through the readouts and MAC results that use
+them.
+
+=================== ============================================================
+Test                What it covers
+=================== ============================================================
+trap_random_1 to _4 Random programs under interrupts every 60 to 400 cycles,
+                    halts, a region and a watchpoint re-armed after 60% of the
+                    traps, held requests and writes while trapped
+trap_fir            The FIR with a watchpoint on element 63 of one delay-line
+                    vector (one trap per sample), interrupts and halts
+trap_loop_points    The last iteration of each of three loop levels (two
+                    watchpoints and a region), the last element of a load
+                    that ends an inner and an outer body, a circular buffer
+                    wrapping inside group 0 with a watchpoint and a region, a
+                    MAC and readout chained behind a load that faults at
+                    element 20, the same four with interrupts, and interrupts
+                    while a 40-entry body fills the loop buffer from a slow
+                    command stream
+trap_review         The design review rows R1, R3, R4, R5, R12, 2-1, 2-2 and
+                    2-3, most of them under an interrupt at every cycle or every
+                    few cycles of a sweep
+trap_abort          ABORT at three cycles of a running program and at the
+                    first and fourth trap, each followed by a program that must
+                    run normally from the committed An and MODE
+trap_reset          Reset one to twelve cycles after an interrupt request and
+                    one to eight cycles after a RESUME write, an APB read of
+                    TRAP_CAUSE in the first cycle after reset, the reset values
+                    of the trap record, and the program again to the end
+=================== ============================================================
+
+Each case prints its trap points by cause into ``build/top/results.txt``. The
+binary32 cause is not exercised, because nvp_fma is not built. The model keeps
+a hook for it: a unit runner reports the first excepting element and honours
+the binary32 taken flag.
 
 Planned cases for parts not built yet
 -------------------------------------
 
-These cases wait for trap taking, interrupts, the binary32 unit, the rotator
-and the FFT kernel. Each is written down here so that the first test of that
+These cases wait for the binary32 unit, the permute unit, the rotator and the
+FFT kernel. Each is written down here so that the first test of that
 part includes it.
 
 .. list-table::
@@ -64,17 +144,16 @@ part includes it.
        into v3[2]. The same with a host interrupt in mid-instruction.
    * - Interrupt with a fully issued horizon
      - VL 8 and a long loop of independent binary32 FMAs with traps enabled.
-       An interrupt must be taken within 32 cycles of the request.
-   * - Watchpoint and interrupt at one element
-     - A watchpoint on element 16 of a load, with an interrupt before group 2
-       issues, in both orders. The watchpoint must trap exactly once. The
-       same for an enabled overflow at element 16.
+       An interrupt must be taken within 32 cycles of the request. The load
+       and store form of this case is in ``trap_review``.
+   * - Overflow and interrupt at one element
+     - An enabled overflow at element 16 with an interrupt before group 2
+       issues, in both orders. The overflow must trap exactly once. The
+       watchpoint form of this case is in ``trap_review``.
    * - FFT headroom
      - A 1,024-point Q31 FFT on full-scale random blocks, and on the block with
        a = 0.9+0.9j and b = -0.9-0.9j in its first stage, against numpy.fft at
        the same scaling. At least 120 dB SNR.
-   * - Requirements' corner cases
-     - A trap on the last element of an inner loop that wraps the outer loop,
-       an interrupt while the loop buffer fills, a chained reduction whose
-       producer traps, and hundreds of trap points on fixed seeds including
-       the last iteration at every loop level.
+   * - Chained reduction
+     - A VREDSUM chained behind a load that faults in its last group. The MAC
+       form of this case is in ``trap_loop_points``.
