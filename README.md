@@ -129,7 +129,7 @@ not built yet.
   into the buffer, and one after a squash.
 - A load that may overlap a waiting indexed store is held on a word-range
   compare, which can hold loads that do not overlap.
-- The top-level harness does not check commit tags, checks only the ERROR bit
-  of IRQ_STATUS, and sends a result-producing command past the slot count once
-  the result port has been idle for 256 cycles, because it counts results in
-  loop bodies from the program's loop structure.
+- The top-level trap cases (``trap_*`` in ``dv/known_failures.txt``) fail,
+  because trap taking is not built. They time trap entry for interrupts and
+  halts only, since the detection cycle of a fault is not visible at the ports,
+  and they see the design's accumulators only through readouts.
