@@ -88,8 +88,10 @@ At the end of every run the trapped model's TCM, registers, accumulators,
 address registers, MODE, FLAGS and commit count must equal those of a second
 model that ran the same program without any trap, and the design's TCM,
 registers and committed state must equal the trapped model's. The design's
-accumulators are compared only through the readouts and MAC results that use
-them.
+accumulators have no backdoor, so every trap program ends with three readouts
+of accumulator vector 0 at VL 64, which reach every entry of every lane: bits
+31 to 62 and 48 to 79 in Q31 format and bits 15 to 30 in Q15 format, with
+floor rounding and wrap. Bits 0 to 14 are not compared.
 
 =================== ============================================================
 Test                What it covers

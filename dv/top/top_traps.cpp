@@ -48,6 +48,25 @@ void set_register(Program& program, uint32_t reg, uint32_t seed) {
   }
 }
 
+// The design's accumulators are seen only through readouts, so every trap program ends with
+// three of them at VL 64, which covers all eight entries of every lane: bits 31 to 62 and 48
+// to 79 as Q31, and bits 15 to 30 of the low half as Q15. Bits 0 to 14 stay unseen.
+Program with_readout(Program program) {
+  MacOptions raw;
+  raw.rnd = kFloor;
+  raw.sat = 0;
+  MacOptions high = raw;
+  high.shift = 17;
+  MacOptions low = raw;
+  low.q15 = true;
+  auto& c = program.commands;
+  c.push_back(setvl(64));
+  c.push_back(vrdacc(29, 0, raw));
+  c.push_back(vrdacc(30, 0, high));
+  c.push_back(vrdacc(31, 0, low));
+  return program;
+}
+
 struct Step {
   Program program;
   HostPlan plan;
@@ -58,7 +77,7 @@ struct Step {
 bool run_steps(TopBench& bench, const Options& options, const std::vector<Step>& steps) {
   bool passed = true;
   for (const Step& step : steps) {
-    passed = run_program(bench, step.program, step.traffic, step.plan) && passed;
+    passed = run_program(bench, with_readout(step.program), step.traffic, step.plan) && passed;
   }
   bench.report_traps(options.results);
   return passed && bench.failures() == 0;
@@ -370,7 +389,7 @@ Program buffer_fill() {
 }
 
 bool trap_random(TopBench& bench, const Options& options, uint32_t seed) {
-  const Program program = random_program(200 + seed, 300);
+  const Program program = with_readout(random_program(200 + seed, 300));
   const HostPlan plan = random_plan(seed, 30000);
   const bool passed = run_program(bench, program, Traffic{20, 30}, plan);
   bench.report_traps(options.results);
@@ -387,7 +406,7 @@ bool trap_fir(TopBench& bench, const Options& options) {
   plan.watchpoints.push_back(watch_word(kFirDelayBase + 77 * 256 + 4 * 63, true, false));
   plan.stopped_writes_percent = 10;
   const bool passed =
-      run_program(bench, fir_q31(fir_data(options.seed)), Traffic{5, 10}, plan);
+      run_program(bench, with_readout(fir_q31(fir_data(options.seed))), Traffic{5, 10}, plan);
   bench.report_traps(options.results);
   return passed;
 }

@@ -132,4 +132,5 @@ not built yet.
 - The top-level trap cases (``trap_*`` in ``dv/known_failures.txt``) fail,
   because trap taking is not built. They time trap entry for interrupts and
   halts only, since the detection cycle of a fault is not visible at the ports,
-  and they see the design's accumulators only through readouts.
+  and they see the design's accumulators only through readouts, which leave
+  bits 0 to 14 of each entry unchecked.
