@@ -141,18 +141,29 @@ void TopBench::request_abort() {
   if (dut_->res_valid_o) fail("res_valid_o high after the abort");
   aborting_ = false;
 
-  const uint32_t cause = apb_read(kRegTrapCause);
-  expect_equal("TRAP_CAUSE cause after an abort", nvp::kCauseAbort, cause & 7);
-  std::string reason;
-  const uint32_t element = (cause >> 8) & 63;
-  if (!model_->interrupt(nvp::kCauseAbort, element, reason)) {
-    fail("abort point element " + std::to_string(element) + ": " + reason);
+  // A trap that ended just before the write makes this an abort while trapped, which keeps
+  // that trap's record
+  const uint32_t cause_word = apb_read(kRegTrapCause);
+  const uint32_t cause = cause_word & 7;
+  const uint32_t element = (cause_word >> 8) & 63;
+  if (irq_seen_ && cause != nvp::kCauseAbort) {
+    check_trap_point(cause, element, (cause_word >> 4) & 7, apb_read(kRegTrapPos), cause_word,
+                     apb_read(kRegTrapScalar));
+    apb_write(kRegIrqStatus, kIrqTrap | kIrqHalt);
+    irq_seen_ = false;
+    stats_.by_cause[cause]++;
+  } else {
+    expect_equal("TRAP_CAUSE cause after an abort", nvp::kCauseAbort, cause);
+    std::string reason;
+    if (!model_->interrupt(nvp::kCauseAbort, element, reason)) {
+      fail("abort point element " + std::to_string(element) + ": " + reason);
+    }
+    stats_.by_cause[nvp::kCauseAbort]++;
   }
   expect_equal("STATUS.TRAPPED and HALTED after an abort", 0,
                apb_read(kRegStatus) & kStatusStopped);
   model_->abort(next_command_);
   after_abort();
-  stats_.by_cause[nvp::kCauseAbort]++;
   aborted_ = true;
   tag_known_ = false;
   dut_->irq_req_i = 0;
