@@ -1,5 +1,4 @@
-// Top-level trap cases: random programs and the FIR under interrupts, halts, regions and
-// watchpoints, directed trap points, abort and reset
+// Top-level trap cases
 #include <algorithm>
 #include <cstdio>
 #include <random>
