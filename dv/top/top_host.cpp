@@ -411,10 +411,10 @@ bool TopBench::handle_trap() {
   tag_known_ = false;
   last_commit_cycle_ = cycle_;
 
-  // A request left high is sampled at the first edge after the resume takes effect, which is
-  // the cycle after the write since QUIESCENT is already high. A quick trap after the resume can
-  // hide the low STATUS, so irq_o ends the wait as well.
-  if (hold) interrupt_detect_ = cycle_ + 1;
+  // The resume is pending from the second cycle after the access phase and takes effect at once,
+  // since QUIESCENT is high. A request left high is sampled at the next edge. A quick trap after
+  // the resume can hide the low STATUS, so irq_o ends the wait as well.
+  if (hold) interrupt_detect_ = cycle_ + 2;
   uint32_t after = kStatusStopped;
   for (int poll = 0; poll < 64 && (after & kStatusStopped) && !irq_seen_; poll++) {
     after = apb_read(kRegStatus);
