@@ -106,6 +106,7 @@ class TopBench {
   HostPlan& plan() { return plan_; }
   bool trap_seen() const { return irq_seen_; }
   bool reset_hit() const { return reset_hit_; }
+  void set_trace(bool trace) { trace_ = trace; }
   void report_traps(const std::string& results_file);
 
   // Host side of traps
@@ -226,5 +227,6 @@ class TopBench {
   bool rule_broken_ = false;
   bool aborting_ = false;
   bool reset_hit_ = false;
+  bool trace_ = false;
   uint64_t traps_at_load_ = 0;
 };

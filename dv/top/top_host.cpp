@@ -110,6 +110,7 @@ void TopBench::host_requests() {
 
 // Detection is the cycle after the sampling edge, cycle_ + 1 in the harness's count
 void TopBench::raise_interrupt() {
+  if (trace_) std::printf("irq_req_i up at cycle %llu\n", static_cast<unsigned long long>(cycle_));
   dut_->irq_req_i = 1;
   interrupt_pending_ = true;
   interrupt_detect_ = cycle_ + 1;
@@ -117,6 +118,7 @@ void TopBench::raise_interrupt() {
 
 // Detection is the cycle after the access phase, which the write ends with
 void TopBench::request_halt() {
+  if (trace_) std::printf("HALT at cycle %llu\n", static_cast<unsigned long long>(cycle_));
   apb_write(kRegCtrl, kCtrlHalt);
   halt_pending_ = true;
   halt_detect_ = cycle_;
@@ -314,6 +316,13 @@ bool TopBench::handle_trap() {
   const uint32_t detail = (cause_word >> 4) & 7;
   const bool halted = cause == nvp::kCauseHalt;
   stats_.by_cause[cause]++;
+  if (trace_) {
+    std::printf("trap %s at cycle %llu: cause %s element %u detail %u TRAP_POS %s flags %s, "
+                "commit %llu\n",
+                program_name_.c_str(), static_cast<unsigned long long>(entry), cause_name(cause),
+                element, detail, hex(position).c_str(), hex(cause_word >> 16).c_str(),
+                static_cast<unsigned long long>(commits_));
+  }
 
   expect_equal("STATUS.TRAPPED and HALTED at a " + std::string(cause_name(cause)) + " trap",
                halted ? kStatusHalted : kStatusTrapped, status & kStatusStopped);
@@ -420,6 +429,10 @@ bool TopBench::handle_trap() {
     after = apb_read(kRegStatus);
   }
   if ((after & kStatusStopped) && !irq_seen_) fail("STATUS " + hex(after) + " after RESUME");
+  if (trace_) {
+    std::printf("resumed at cycle %llu, STATUS %s\n", static_cast<unsigned long long>(cycle_),
+                hex(after).c_str());
+  }
 
   // A request that was lowered while a fault trap was handled goes up again now
   if (interrupt_pending_ && !dut_->irq_req_i) raise_interrupt();

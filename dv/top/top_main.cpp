@@ -247,6 +247,9 @@ int main(int argc, char** argv) {
     for (char letter : options.test) bench_seed = bench_seed * 31 + static_cast<uint8_t>(letter);
   }
   TopBench bench(context.get(), options.test, bench_seed);
+  for (int index = 1; index < argc; index++) {
+    if (std::string(argv[index]) == "+trace") bench.set_trace(true);
+  }
   const bool passed = selected->second(bench, options);
 
   std::printf("%s: %llu cycles, %llu commits\n", options.test.c_str(),

@@ -1,5 +1,7 @@
 // Top-level trap cases
 #include <algorithm>
+#include <functional>
+#include <utility>
 #include <cstdio>
 #include <random>
 #include <vector>
@@ -49,8 +51,11 @@ void set_register(Program& program, uint32_t reg, uint32_t seed) {
 
 // The design's accumulators are seen only through readouts, so every trap program ends with
 // three of them at VL 64, which covers all eight entries of every lane: bits 31 to 62 and 48
-// to 79 as Q31, and bits 15 to 30 of the low half as Q15. Bits 0 to 14 stay unseen.
+// to 79 as Q31, and bits 15 to 30 of the low half as Q15. Bits 0 to 14 stay unseen. The
+// accumulators are not reset, so the program starts by clearing them.
 Program with_readout(Program program) {
+  program.commands.insert(program.commands.begin(),
+                          {setvl(64), vmacs(0, 0, 0, 0, kSrcScalar, 0)});
   MacOptions raw;
   raw.rnd = kFloor;
   raw.sat = 0;
@@ -410,80 +415,90 @@ bool trap_fir(TopBench& bench, const Options& options) {
   return passed;
 }
 
-bool trap_loop_points(TopBench& bench, const Options& options) {
-  std::vector<Step> steps = {last_iterations(), last_element_wrap(), circular_wrap(),
-                             chained_consumer()};
-
-  // The same programs with interrupts on top
-  std::mt19937 random(options.seed + 91);
-  for (size_t index = 0; index < 4; ++index) {
-    Step step = steps[index];
-    step.plan.interrupts = request_cycles(random, 10, 4000, 20, 120);
-    steps.push_back(step);
-  }
-
-  // Interrupts while the loop buffer fills, commands arriving slowly
-  Step filling{buffer_fill(), HostPlan{}, Traffic{70, 10}};
-  filling.plan.interrupts = request_cycles(random, 10, 20000, 10, 90);
-  steps.push_back(filling);
-  return run_steps(bench, options, steps);
+// A directed program alone, then under interrupts every 20 to 120 cycles
+std::vector<Step> with_interrupts(const Step& step, uint32_t seed) {
+  std::mt19937 random(seed);
+  Step interrupted = step;
+  interrupted.plan.interrupts = request_cycles(random, 10, 4000, 20, 120);
+  return {step, interrupted};
 }
 
-bool trap_review(TopBench& bench, const Options& options) {
+// Interrupts while the loop buffer fills, commands arriving slowly
+std::vector<Step> buffer_fill_steps(uint32_t seed) {
+  std::mt19937 random(seed);
+  Step filling{buffer_fill(), HostPlan{}, Traffic{70, 10}};
+  filling.plan.interrupts = request_cycles(random, 10, 20000, 10, 90);
+  return {filling};
+}
+
+// R1: B traps in the third iteration, while fetch may already fill E and F
+std::vector<Step> r1_steps() {
+  Step step{review_r1(), HostPlan{}, Traffic{}};
+  step.plan.watchpoints.push_back(watch_word(0x6000 + 2 * 256 + 4 * 9, true, false));
+  Step slow_results = step;
+  slow_results.traffic = Traffic{0, 60};
+  return {step, slow_results};
+}
+
+// R3: an interrupt at every second cycle around the load whose group 2 faults at element 18
+std::vector<Step> r3_steps() {
   std::vector<Step> steps;
+  HostPlan plan;
+  plan.regions.push_back(deny(0x6000 + 4 * 18, 1, true, false));
+  steps.push_back(Step{review_r3(), plan, Traffic{}});
+  sweep(steps, review_r3(), plan, 20, 80, 2);
+  return steps;
+}
 
-  // R1: B traps in the third iteration, while fetch may already fill E and F
-  {
-    Step step{review_r1(), HostPlan{}, Traffic{}};
-    step.plan.watchpoints.push_back(watch_word(0x6000 + 2 * 256 + 4 * 9, true, false));
-    steps.push_back(step);
-    step.traffic = Traffic{0, 60};
-    steps.push_back(step);
-  }
-
-  // R3: an interrupt at every cycle around the load whose group 2 faults at element 18
-  {
-    HostPlan plan;
-    plan.regions.push_back(deny(0x6000 + 4 * 18, 1, true, false));
-    sweep(steps, review_r3(), plan, 20, 80, 2);
-  }
-
-  // R4: interrupts while one bank holds 64 queued words
+// R4: interrupts while one bank holds 64 queued words
+std::vector<Step> r4_steps() {
+  std::vector<Step> steps;
   sweep(steps, review_r4(), HostPlan{}, 20, 140, 4);
+  return steps;
+}
 
-  // R5 and R12 with their watchpoints, alone and under an interrupt sweep
-  {
-    HostPlan plan;
-    plan.watchpoints.push_back(watch_word(0x6000 + 4 * 40, true, false));
-    steps.push_back(Step{review_r5(), plan, Traffic{}});
-    sweep(steps, review_r5(), plan, 20, 80, 4);
-  }
-  {
-    HostPlan plan;
-    plan.watchpoints.push_back(watch_word(0x6000 + 4 * 13, false, true));
-    steps.push_back(Step{review_r12(), plan, Traffic{}});
-    sweep(steps, review_r12(), plan, 20, 70, 3);
-  }
+// R5 and R12 with their watchpoints, alone and under an interrupt sweep
+std::vector<Step> r5_steps() {
+  std::vector<Step> steps;
+  HostPlan plan;
+  plan.watchpoints.push_back(watch_word(0x6000 + 4 * 40, true, false));
+  steps.push_back(Step{review_r5(), plan, Traffic{}});
+  sweep(steps, review_r5(), plan, 20, 80, 4);
+  return steps;
+}
 
-  // 2-1: interrupts at every cycle across the MACs that read and write v3
+std::vector<Step> r12_steps() {
+  std::vector<Step> steps;
+  HostPlan plan;
+  plan.watchpoints.push_back(watch_word(0x6000 + 4 * 13, false, true));
+  steps.push_back(Step{review_r12(), plan, Traffic{}});
+  sweep(steps, review_r12(), plan, 20, 70, 3);
+  return steps;
+}
+
+// 2-1: interrupts at every cycle across the MACs that read and write v3
+std::vector<Step> review_2_1_steps() {
+  std::vector<Step> steps;
   sweep(steps, review_2_1(), HostPlan{}, 20, 90, 1);
+  return steps;
+}
 
-  // 2-2: dense interrupts at VL 8, each entry within the limit
-  {
-    Step step{review_2_2(), HostPlan{}, Traffic{}};
-    std::mt19937 random(options.seed + 92);
-    step.plan.interrupts = request_cycles(random, 30, 6000, 5, 60);
-    steps.push_back(step);
-  }
+// 2-2: dense interrupts at VL 8, each entry within the limit
+std::vector<Step> review_2_2_steps(uint32_t seed) {
+  std::mt19937 random(seed);
+  Step step{review_2_2(), HostPlan{}, Traffic{}};
+  step.plan.interrupts = request_cycles(random, 30, 6000, 5, 60);
+  return {step};
+}
 
-  // 2-3: the watchpoint on element 16 with an interrupt before and after group 2 issues
-  {
-    HostPlan plan;
-    plan.watchpoints.push_back(watch_word(0x6000 + 4 * 16, true, false));
-    plan.hold_request_percent = 50;
-    sweep(steps, review_2_3(), plan, 15, 60, 1);
-  }
-  return run_steps(bench, options, steps);
+// 2-3: the watchpoint on element 16 with an interrupt before and after group 2 issues
+std::vector<Step> review_2_3_steps() {
+  std::vector<Step> steps;
+  HostPlan plan;
+  plan.watchpoints.push_back(watch_word(0x6000 + 4 * 16, true, false));
+  plan.hold_request_percent = 50;
+  sweep(steps, review_2_3(), plan, 15, 60, 1);
+  return steps;
 }
 
 // ABORT while running and while trapped, each followed by a program that must run normally
@@ -584,8 +599,31 @@ void add_trap_cases(std::map<std::string, Case>& all) {
     };
   }
   all["trap_fir"] = trap_fir;
-  all["trap_loop_points"] = trap_loop_points;
-  all["trap_review"] = trap_review;
+
+  using Steps = std::function<std::vector<Step>(uint32_t)>;
+  const std::vector<std::pair<std::string, Steps>> directed = {
+      {"trap_last_iterations", [](uint32_t seed) { return with_interrupts(last_iterations(), seed); }},
+      {"trap_last_element_wrap",
+       [](uint32_t seed) { return with_interrupts(last_element_wrap(), seed); }},
+      {"trap_circular_wrap", [](uint32_t seed) { return with_interrupts(circular_wrap(), seed); }},
+      {"trap_chained_consumer",
+       [](uint32_t seed) { return with_interrupts(chained_consumer(), seed); }},
+      {"trap_buffer_fill", buffer_fill_steps},
+      {"trap_r1", [](uint32_t) { return r1_steps(); }},
+      {"trap_r3", [](uint32_t) { return r3_steps(); }},
+      {"trap_r4", [](uint32_t) { return r4_steps(); }},
+      {"trap_r5", [](uint32_t) { return r5_steps(); }},
+      {"trap_r12", [](uint32_t) { return r12_steps(); }},
+      {"trap_2_1", [](uint32_t) { return review_2_1_steps(); }},
+      {"trap_2_2", review_2_2_steps},
+      {"trap_2_3", [](uint32_t) { return review_2_3_steps(); }},
+  };
+  for (const auto& [name, steps] : directed) {
+    const Steps make = steps;
+    all[name] = [make](TopBench& bench, const Options& options) {
+      return run_steps(bench, options, make(options.seed + 90));
+    };
+  }
   all["trap_abort"] = trap_abort;
   all["trap_reset"] = trap_reset;
 }
