@@ -93,35 +93,50 @@ of accumulator vector 0 at VL 64, which reach every entry of every lane: bits
 31 to 62 and 48 to 79 in Q31 format and bits 15 to 30 in Q15 format, with
 floor rounding and wrap. Bits 0 to 14 are not compared.
 
-=================== ============================================================
-Test                What it covers
-=================== ============================================================
-trap_random_1 to _4 Random programs under interrupts every 60 to 400 cycles,
-                    halts, a region and a watchpoint re-armed after 60% of the
-                    traps, held requests and writes while trapped
-trap_fir            The FIR with a watchpoint on element 63 of one delay-line
-                    vector (one trap per sample), interrupts and halts
-trap_loop_points    The last iteration of each of three loop levels (two
-                    watchpoints and a region), the last element of a load
-                    that ends an inner and an outer body, a circular buffer
-                    wrapping inside group 0 with a watchpoint and a region, a
-                    MAC and readout chained behind a load that faults at
-                    element 20, the same four with interrupts, and interrupts
-                    while a 40-entry body fills the loop buffer from a slow
-                    command stream
-trap_review         The design review rows R1, R3, R4, R5, R12, 2-1, 2-2 and
-                    2-3, most of them under an interrupt at every cycle or every
-                    few cycles of a sweep
-trap_abort          ABORT at three cycles of a running program and at the
-                    first and fourth trap, each followed by a program that must
-                    run normally from the committed An and MODE
-trap_reset          Reset one to twelve cycles after an interrupt request and
-                    one to eight cycles after a RESUME write, an APB read of
-                    TRAP_CAUSE in the first cycle after reset, the reset values
-                    of the trap record, and the program again to the end
-=================== ============================================================
+======================= ========================================================
+Test                    What it covers
+======================= ========================================================
+trap_random_1 to _4     Random programs under interrupts every 60 to 400 cycles,
+                        halts, a region and a watchpoint re-armed after 60% of
+                        the traps, held requests and writes while trapped
+trap_fir                The FIR with a watchpoint on element 63 of one delay-
+                        line vector (one trap per sample), interrupts and halts
+trap_last_iterations    Three loop levels with a watchpoint in the last outer
+                        iteration, one in the last middle iteration and a region
+                        in the last innermost iteration, alone and under
+                        interrupts
+trap_last_element_wr    ap A load that ends an inner and an outer body traps at
+                        its last element in the last inner iteration, where the
+                        outer loop wraps, alone and under interrupts
+trap_circular_wrap      A 12-word circular buffer that wraps at element 2 of
+                        group 0, a watchpoint on the wrapped word and a region
+                        on a store, alone and under interrupts
+trap_chained_consume    r A MAC and readout chained behind a load that faults at
+                        element 20, alone and under interrupts
+trap_buffer_fill        Interrupts every 10 to 90 cycles while a 40-entry body
+                        fills the loop buffer from a slow command stream
+trap_r1 to trap_r12     The design review rows R1, R3, R4, R5 and R12, most of
+                        them under an interrupt at every cycle or every few
+                        cycles of a sweep (see the design review for each)
+trap_2_1 to _3          The design review rows 2-1, 2-2 and 2-3
+trap_abort              ABORT at three cycles of a running program and at the
+                        first and fourth trap, each followed by a program that
+                        must run normally from the committed An and MODE
+trap_reset              Reset one to twelve cycles after an interrupt request
+                        and one to eight cycles after a RESUME write, an APB
+                        read of TRAP_CAUSE in the first cycle after reset, the
+                        reset values of the trap record, and the program again
+                        to the end
+======================= ========================================================
 
-Each case prints its trap points by cause into ``build/top/results.txt``. The
+Each case prints its trap points by cause into ``build/top/results.txt``, and
+``+trace`` prints every request and trap as it happens.
+
+On the first design with trap taking, ``trap_2_1``, ``trap_2_2`` and
+``trap_buffer_fill`` pass with 320 interrupt trap points between them and a
+worst entry of 11 cycles. The other trap cases fail on design assertions or on
+a unit that makes no progress after resuming from a fault or watchpoint trap,
+and are listed with their first failure in ``dv/known_failures.txt``. The
 binary32 cause is not exercised, because nvp_fma is not built. The model keeps
 a hook for it: a unit runner reports the first excepting element and honours
 the binary32 taken flag.
