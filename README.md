@@ -129,8 +129,10 @@ not built yet.
   into the buffer, and one after a squash.
 - A load that may overlap a waiting indexed store is held on a word-range
   compare, which can hold loads that do not overlap.
-- The top-level trap cases (``trap_*`` in ``dv/known_failures.txt``) fail,
-  because trap taking is not built. They time trap entry for interrupts and
+- Most top-level trap cases (``trap_*`` in ``dv/known_failures.txt``) fail
+  on design assertions or because the unit makes no progress after resuming
+  from a fault or watchpoint trap. ``trap_2_1``, ``trap_2_2`` and
+  ``trap_buffer_fill`` pass. The trap cases time trap entry for interrupts and
   halts only, since the detection cycle of a fault is not visible at the ports,
   and they see the design's accumulators only through readouts, which leave
   bits 0 to 14 of each entry unchecked.
