@@ -1028,7 +1028,9 @@ void test_traps() {
     check(trapped.traps() > 0, name + " has traps");
     check_eq(trapped.commits(), plain.commits(), name + " commits");
     bool same = true;
-    for (uint32_t word = 0; word < kTcmWords; ++word) same = same && plain.tcm(word) == trapped.tcm(word);
+    for (uint32_t word = 0; word < kTcmWords; ++word) {
+      same = same && plain.tcm(word) == trapped.tcm(word);
+    }
     for (int reg = 0; reg < kRegs; ++reg) {
       for (int elem = 0; elem < kElems; ++elem) {
         same = same && plain.vreg(reg, elem) == trapped.vreg(reg, elem);

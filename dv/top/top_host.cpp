@@ -328,8 +328,8 @@ bool TopBench::handle_trap() {
                halted ? kStatusHalted : kStatusTrapped, status & kStatusStopped);
   expect_equal("IRQ_STATUS.TRAP and HALT at a " + std::string(cause_name(cause)) + " trap",
                halted ? kIrqHalt : kIrqTrap, irq_status & (kIrqTrap | kIrqHalt));
-  expect_equal("TRAP_CAUSE other bits", 0,
-               cause_word & ~(0x7u | 0x70u | 0x3F00u | kWatchTaken | kBinary32Taken | kScalarValid));
+  const uint32_t cause_bits = 0x7u | 0x70u | 0x3F00u | kWatchTaken | kBinary32Taken | kScalarValid;
+  expect_equal("TRAP_CAUSE other bits", 0, cause_word & ~cause_bits);
 
   // Entry latency of the request that this trap answers. A fault that wins instead loses a halt
   // and leaves an interrupt level to be sampled again after the resume.

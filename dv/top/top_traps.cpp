@@ -602,7 +602,8 @@ void add_trap_cases(std::map<std::string, Case>& all) {
 
   using Steps = std::function<std::vector<Step>(uint32_t)>;
   const std::vector<std::pair<std::string, Steps>> directed = {
-      {"trap_last_iterations", [](uint32_t seed) { return with_interrupts(last_iterations(), seed); }},
+      {"trap_last_iterations",
+       [](uint32_t seed) { return with_interrupts(last_iterations(), seed); }},
       {"trap_last_element_wrap",
        [](uint32_t seed) { return with_interrupts(last_element_wrap(), seed); }},
       {"trap_circular_wrap", [](uint32_t seed) { return with_interrupts(circular_wrap(), seed); }},
