@@ -132,14 +132,15 @@ trap_reset              Reset one to twelve cycles after an interrupt request
 Each case prints its trap points by cause into ``build/top/results.txt``, and
 ``+trace`` prints every request and trap as it happens.
 
-On the first design with trap taking, ``trap_2_1``, ``trap_2_2`` and
-``trap_buffer_fill`` pass with 320 interrupt trap points between them and a
-worst entry of 11 cycles. The other trap cases fail on design assertions or on
-a unit that makes no progress after resuming from a fault or watchpoint trap,
-and are listed with their first failure in ``dv/known_failures.txt``. The
-binary32 cause is not exercised, because nvp_fma is not built. The model keeps
-a hook for it: a unit runner reports the first excepting element and honours
-the binary32 taken flag.
+On the first design with trap taking, ``trap_2_1``, ``trap_2_2``,
+``trap_buffer_fill`` and ``trap_last_element_wrap`` pass with 365 trap points
+between them (363 interrupts and 2 watchpoints) and a worst entry of 14
+cycles. The other trap cases fail on design assertions or on a unit that makes
+no progress after resuming from a fault or watchpoint trap, and are listed
+with their first failure in ``dv/known_failures.txt``. The binary32 cause is
+not exercised, because nvp_fma is not built. The model keeps a hook for it: a
+unit runner reports the first excepting element and honours the binary32 taken
+flag.
 
 Planned cases for parts not built yet
 -------------------------------------
