@@ -557,6 +557,7 @@ void TopBench::append(const nvp::Program& program) {
   expect_trap_end_ = scratch->trapped();
   check_result_rule();
 
+  apb_write(kRegIrqEn, 0x3);
   next_command_ = 0;
   command_offered_ = false;
   results_outstanding_ = 0;
@@ -669,6 +670,9 @@ void TopBench::check_irq_status() {
   expect_equal("IRQ_STATUS after its write-one-to-clear", 0, apb_read(kRegIrqStatus));
   expect_equal("irq_o after clearing IRQ_STATUS", 0, dut_->irq_o);
   apb_write(kRegIrqEn, 0);
+
+  // irq_o went high above with IRQ_EN.TRAP set, which is no trap
+  irq_seen_ = false;
 }
 
 void TopBench::check_reset_state() {

@@ -148,6 +148,13 @@ void TopBench::request_abort() {
   const uint32_t cause_word = apb_read(kRegTrapCause);
   const uint32_t cause = cause_word & 7;
   const uint32_t element = (cause_word >> 8) & 63;
+  if (trace_) {
+    std::printf("abort written at cycle %llu, complete at %llu: TRAP_CAUSE %s, commit %llu, %zu "
+                "commands sent\n",
+                static_cast<unsigned long long>(write_cycle),
+                static_cast<unsigned long long>(cycle_), hex(cause_word).c_str(),
+                static_cast<unsigned long long>(commits_), next_command_);
+  }
   if (irq_seen_ && cause != nvp::kCauseAbort) {
     check_trap_point(cause, element, (cause_word >> 4) & 7, apb_read(kRegTrapPos), cause_word,
                      apb_read(kRegTrapScalar));
@@ -170,6 +177,7 @@ void TopBench::request_abort() {
   tag_known_ = false;
   dut_->irq_req_i = 0;
   interrupt_pending_ = false;
+  halt_pending_ = false;
 }
 
 // Nothing more is offered, so no command arrives after the ABORT write
