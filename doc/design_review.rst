@@ -20,27 +20,27 @@ test does not exist yet says so.
      - High
      - LOOP 3 {A B C D} then LOOP 8 {E F G H}: fetch fills E and F over the buffer while the first loop is still in its last iteration, so a trap at B resumes into F
      - A LOOP that opens a new outermost body waits until every buffer-fetched instruction has committed. The committed loop state includes the fill position. A squash rewinds the FIFO fetch pointer
-     - ``unit-loop`` (new outermost loop right after another, the same kernel twice); top-level directed programs ``loops_in_row_kernel_twice`` and ``kernel_twice`` without a trap; ``trap_r1`` (R1 program, a watchpoint on B in the third iteration, with and without result backpressure). ``trap_r1`` fails: after the resume from the watchpoint trap no instruction commits (listed in ``dv/known_failures.txt``).
+     - ``unit-loop`` (new outermost loop right after another, the same kernel twice); top-level directed programs ``loops_in_row_kernel_twice`` and ``kernel_twice`` without a trap; ``trap_r1`` (R1 program, a watchpoint on B in the third iteration, with and without result backpressure). ``trap_r1`` passes.
    * - R2
      - High
      - An enabled overflow at element 13 traps again on every resume
      - Resume suppresses a watchpoint or binary32 cause at the resumed element only, and only once it has trapped there (see 2-3)
-     - ``trap_r5`` and ``trap_2_3`` stand in a watchpoint for the binary32 cause (the watchpoint traps once and the resumed element completes), and every trap of every ``trap_*`` case is checked against the model, which suppresses the cause only at the taken element. The binary32 form waits for nvp_fma. Both fail, because the unit makes no progress after the resume from a watchpoint trap (listed in ``dv/known_failures.txt``).
+     - ``trap_r5`` and ``trap_2_3`` stand in a watchpoint for the binary32 cause (the watchpoint traps once and the resumed element completes), and every trap of every ``trap_*`` case is checked against the model, which suppresses the cause only at the taken element. The binary32 form waits for nvp_fma. Both pass.
    * - R3
      - High
      - An interrupt picks element 24 of a load whose group 2 faults at element 18
      - The interrupt point is fixed only once the issued groups have cleared, a fault among them wins, never below the resume element. An element operand is read with the first group issued
-     - ``trap_r3`` (a region fault at element 18 and an interrupt at every second cycle of a 60-cycle sweep; the model rejects a point above an unreported fault or below the resume element). ``trap_r3`` fails: after the resume from the region fault no instruction commits (listed in ``dv/known_failures.txt``).
+     - ``trap_r3`` (a region fault at element 18 and an interrupt at every second cycle of a 60-cycle sweep; the model rejects a point above an unreported fault or below the resume element). ``trap_r3`` passes.
    * - R4
      - High
      - A stride-16 store sends 32 words to one bank and an interrupt waits 46 cycles
      - Entry does not wait for older work to land. STATUS.QUIESCENT shows when it has
-     - ``trap_r4`` (stride-16-word stores and loads on one bank under an interrupt sweep, entry latency measured to ``irq_o`` against 32 cycles, QUIESCENT waited for before the image check). ``trap_r4`` fails: the design assertion RequestStable in nvp_issue fires during the sweep (listed in ``dv/known_failures.txt``).
+     - ``trap_r4`` (stride-16-word stores and loads on one bank under an interrupt sweep, entry latency measured to ``irq_o`` against 32 cycles, QUIESCENT waited for before the image check). ``trap_r4`` passes, worst entry 7 cycles.
    * - R5
      - High
      - A squashed load leaves its destination ready bits clear and waits on itself
      - Resume waits for QUIESCENT, sets every ready bit and empties the window
-     - ``trap_r5`` (the watchpoint at element 40, alone and under an interrupt sweep; the MAC behind the load must complete). ``trap_r5`` fails: after the resume from the watchpoint trap no instruction commits (listed in ``dv/known_failures.txt``).
+     - ``trap_r5`` (the watchpoint at element 40, alone and under an interrupt sweep; the MAC behind the load must complete). ``trap_r5`` passes.
    * - R6
      - High
      - The biquad budget left out the y readout and the state reloads
@@ -75,7 +75,7 @@ test does not exist yet says so.
      - Low
      - The write rule blocked the lanes below the trap element
      - Those lanes count as cleared when the trap is taken
-     - ``trap_r12`` (a store watchpoint at element 13; the TCM image is compared with the model once QUIESCENT is high, so lanes 8 to 12 must have landed). ``trap_r12`` fails: the trap record and the image at QUIESCENT match the model, but after the resume no instruction commits (listed in ``dv/known_failures.txt``).2
+     - ``trap_r12`` (a store watchpoint at element 13; the TCM image is compared with the model once QUIESCENT is high, so lanes 8 to 12 must have landed). ``trap_r12`` passes.2
    * - 2-1
      - High
      - A resumed binary32 MAC re-reads its scalar from v3[2] after its own group 0 overwrote it
@@ -90,7 +90,7 @@ test does not exist yet says so.
      - High
      - A watchpoint and an interrupt at the same element either lose or repeat the watchpoint
      - Taken flags for watchpoint and binary32 with the saved element, set when the cause traps, cleared when the element completes
-     - ``trap_2_3`` (a watchpoint on element 16 with an interrupt at every cycle of a 45-cycle sweep and the request held through half the resumes; WATCH_TAKEN is checked at every trap and the trap count must equal the model's). The binary32 form is a planned case. ``trap_2_3`` fails: after the resume from the watchpoint trap the unit makes no progress (listed in ``dv/known_failures.txt``).
+     - ``trap_2_3`` (a watchpoint on element 16 with an interrupt at every cycle of a 45-cycle sweep and the request held through half the resumes; WATCH_TAKEN is checked at every trap and the trap count must equal the model's). The binary32 form is a planned case. ``trap_2_3`` passes.
    * - 2-4
      - High
      - An undefined command inside a loop body is dropped, so the next command is pulled into the body and runs 100 times

@@ -132,14 +132,15 @@ trap_reset              Reset one to twelve cycles after an interrupt request
 Each case prints its trap points by cause into ``build/top/results.txt``, and
 ``+trace`` prints every request and trap as it happens.
 
-On the first design with trap taking, ``trap_2_1``, ``trap_2_2``,
-``trap_buffer_fill`` and ``trap_last_element_wrap`` pass with 365 trap points
-between them (363 interrupts and 2 watchpoints) and a worst entry of 14
-cycles. The other trap cases fail on design assertions or on a unit that makes
-no progress after resuming from a fault or watchpoint trap, and are listed
-with their first failure in ``dv/known_failures.txt``. The binary32 cause is
-not exercised, because nvp_fma is not built. The model keeps a hook for it: a
-unit runner reports the first excepting element and honours the binary32 taken
+On the design as merged last, every trap case passes except four, which are
+listed with their first failure in ``dv/known_failures.txt``:
+``trap_random_1`` and ``trap_fir`` stop on design assertions,
+``trap_random_3`` never sees QUIESCENT after an interrupt trap, and after an
+ABORT ``trap_abort`` sees the unit run a command of the aborted program. The
+passing cases take 900 trap points between them, by every cause but binary32
+and abort, with a worst entry of 20 cycles. The binary32 cause is not
+exercised, because nvp_fma is not built. The model keeps a hook for it: a unit
+runner reports the first excepting element and honours the binary32 taken
 flag.
 
 Planned cases for parts not built yet
