@@ -132,16 +132,21 @@ trap_reset              Reset one to twelve cycles after an interrupt request
 Each case prints its trap points by cause into ``build/top/results.txt``, and
 ``+trace`` prints every request and trap as it happens.
 
-On the design as merged last, every trap case passes except four, which are
-listed with their first failure in ``dv/known_failures.txt``:
-``trap_random_1`` and ``trap_fir`` stop on design assertions,
-``trap_random_3`` never sees QUIESCENT after an interrupt trap, and after an
-ABORT ``trap_abort`` sees the unit run a command of the aborted program. The
-passing cases take 900 trap points between them, by every cause but binary32
-and abort, with a worst entry of 20 cycles. The binary32 cause is not
-exercised, because nvp_fma is not built. The model keeps a hook for it: a unit
-runner reports the first excepting element and honours the binary32 taken
-flag.
+The request schedule stands still while the unit is trapped or halted, so that
+requests do not pile up behind a trap and hold the unit at one point.
+``trap_random_3_piled`` and ``trap_fir_piled`` run without that pause and keep
+two failures that the piled-up schedule found. On the design as merged last,
+nine trap cases fail and are listed with their first failure in
+``dv/known_failures.txt``: three random cases on design assertion
+SquashKeepsAcRs in an interrupt entry, four cases on design assertion
+RequestStable when an interrupt follows a resume within a few cycles,
+``trap_random_3_piled`` because QUIESCENT never rises after an interrupt trap,
+and ``trap_abort`` because after an ABORT the unit runs a command of the
+aborted program. The passing trap cases take 494 trap points between them, by
+every cause but binary32 and abort, with a worst entry of 16 cycles. The
+binary32 cause is not exercised, because nvp_fma is not built. The model keeps
+a hook for it: a unit runner reports the first excepting element and honours
+the binary32 taken flag.
 
 Planned cases for parts not built yet
 -------------------------------------

@@ -11,7 +11,8 @@ TOP_TESTS := fir \
   setvl_in_flight store_same_word \
   random_1 random_2 random_3 random_4 random_5 random_6 \
   reset_mid reset_mid_fir reset_first \
-  trap_random_1 trap_random_2 trap_random_3 trap_random_4 trap_fir \
+  trap_random_1 trap_random_2 trap_random_3 trap_random_4 trap_random_3_piled trap_fir \
+  trap_fir_piled \
   trap_last_iterations trap_last_element_wrap trap_circular_wrap trap_chained_consumer \
   trap_buffer_fill trap_r1 trap_r3 trap_r4 trap_r5 trap_r12 trap_2_1 trap_2_2 trap_2_3 \
   trap_abort trap_reset

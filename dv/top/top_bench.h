@@ -40,6 +40,7 @@ struct HostPlan {
   int abort_at_trap = -1;            // trap number at which the handler aborts instead
   uint64_t abort_at_cycle = 0;       // cycle after load() of an ABORT while running, 0 for none
   int reset_after_resume = 0;        // cycles from the first RESUME write to a reset, 0 for none
+  bool schedule_stops = true;        // the request schedule stands still while stopped
 };
 
 struct TrapStats {
@@ -47,6 +48,8 @@ struct TrapStats {
   uint64_t measured = 0;
   uint64_t worst = 0;
   uint64_t total_latency = 0;
+  uint64_t filling = 0;          // trap points while the loop buffer fills
+  uint64_t from_buffer = 0;      // trap points in a later pass of a body
   uint64_t total() const {
     uint64_t sum = 0;
     for (uint64_t count : by_cause) sum += count;

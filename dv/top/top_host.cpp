@@ -227,6 +227,8 @@ void TopBench::check_trap_point(uint32_t cause, uint32_t element, uint32_t detai
   }
 
   const nvp::TrapRecord& want = model_->trap_record();
+  if (want.state.filling) stats_.filling++;
+  if (want.point.from_buffer) stats_.from_buffer++;
   expect_equal(at + ": TRAP_CAUSE cause", want.cause, cause);
   expect_equal(at + ": TRAP_CAUSE element", want.element, element);
   expect_equal(at + ": TRAP_CAUSE detail", want.detail, detail);
@@ -442,8 +444,11 @@ bool TopBench::handle_trap() {
                 hex(after).c_str());
   }
 
-  // A request that was lowered while a fault trap was handled goes up again now
+  // A request that was lowered while a fault trap was handled goes up again now. The request
+  // schedule stands still while the unit is stopped, so that requests do not pile up behind a
+  // trap and hold the unit at one point.
   if (interrupt_pending_ && !dut_->irq_req_i) raise_interrupt();
+  if (plan_.schedule_stops) load_cycle_ += cycle_ - entry;
   return true;
 }
 
@@ -485,17 +490,19 @@ void TopBench::check_against_reference() {
 }
 
 void TopBench::report_traps(const std::string& results_file) {
-  char line[320];
+  char line[400];
   std::snprintf(line, sizeof line,
                 "%s trap points %llu (protection %llu, watchpoint %llu, interrupt %llu, halt "
-                "%llu, abort %llu), entry latency worst %llu cycles over %llu measured "
-                "(interrupts and halts), limit %llu\n",
+                "%llu, abort %llu; %llu while the loop buffer fills, %llu from the buffer), entry "
+                "latency worst %llu cycles over %llu measured (interrupts and halts), limit %llu\n",
                 test_.c_str(), static_cast<unsigned long long>(stats_.total()),
                 static_cast<unsigned long long>(stats_.by_cause[1]),
                 static_cast<unsigned long long>(stats_.by_cause[3]),
                 static_cast<unsigned long long>(stats_.by_cause[4]),
                 static_cast<unsigned long long>(stats_.by_cause[5]),
                 static_cast<unsigned long long>(stats_.by_cause[6]),
+                static_cast<unsigned long long>(stats_.filling),
+                static_cast<unsigned long long>(stats_.from_buffer),
                 static_cast<unsigned long long>(stats_.worst),
                 static_cast<unsigned long long>(stats_.measured),
                 static_cast<unsigned long long>(kEntryLimit));

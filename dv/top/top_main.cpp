@@ -242,9 +242,14 @@ int main(int argc, char** argv) {
   context->randSeed(static_cast<int>(options.seed * 7919 + 17));
   context->commandArgs(argc, argv);
 
+  // A piled-up variant draws the same traffic as its base case
   uint32_t bench_seed = options.seed;
   if (!seed_given) {
-    for (char letter : options.test) bench_seed = bench_seed * 31 + static_cast<uint8_t>(letter);
+    std::string base = options.test;
+    const std::string piled = "_piled";
+    const size_t stem = base.size() > piled.size() ? base.size() - piled.size() : 0;
+    if (stem > 0 && base.compare(stem, piled.size(), piled) == 0) base.resize(stem);
+    for (char letter : base) bench_seed = bench_seed * 31 + static_cast<uint8_t>(letter);
   }
   TopBench bench(context.get(), options.test, bench_seed);
   for (int index = 1; index < argc; index++) {

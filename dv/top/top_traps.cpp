@@ -392,9 +392,11 @@ Program buffer_fill() {
   return p;
 }
 
-bool trap_random(TopBench& bench, const Options& options, uint32_t seed) {
+// With piled-up requests, which come one after another as soon as the unit resumes
+bool trap_random(TopBench& bench, const Options& options, uint32_t seed, bool piled_up = false) {
   const Program program = with_readout(random_program(200 + seed, 300));
-  const HostPlan plan = random_plan(seed, 30000);
+  HostPlan plan = random_plan(seed, 30000);
+  plan.schedule_stops = !piled_up;
   const bool passed = run_program(bench, program, Traffic{20, 30}, plan);
   bench.report_traps(options.results);
   return passed;
@@ -402,9 +404,10 @@ bool trap_random(TopBench& bench, const Options& options, uint32_t seed) {
 
 // The FIR with a watchpoint on the last element of one delay-line vector, which one tap load
 // reads in every sample, and interrupts and halts throughout
-bool trap_fir(TopBench& bench, const Options& options) {
+bool trap_fir(TopBench& bench, const Options& options, bool piled_up) {
   std::mt19937 random(options.seed + 90);
   HostPlan plan;
+  plan.schedule_stops = !piled_up;
   plan.interrupts = request_cycles(random, 500, 180000, 1500, 4000);
   plan.halts = request_cycles(random, 2000, 180000, 6000, 14000);
   plan.watchpoints.push_back(watch_word(kFirDelayBase + 77 * 256 + 4 * 63, true, false));
@@ -423,12 +426,17 @@ std::vector<Step> with_interrupts(const Step& step, uint32_t seed) {
   return {step, interrupted};
 }
 
-// Interrupts while the loop buffer fills, commands arriving slowly
+// Interrupts while the loop buffer fills, commands arriving slowly: one request at every third
+// cycle of the first pass, then requests every 10 to 90 cycles of a whole run
 std::vector<Step> buffer_fill_steps(uint32_t seed) {
+  std::vector<Step> steps;
+  sweep(steps, buffer_fill(), HostPlan{}, 20, 260, 3);
+  for (Step& step : steps) step.traffic = Traffic{70, 10};
   std::mt19937 random(seed);
-  Step filling{buffer_fill(), HostPlan{}, Traffic{70, 10}};
-  filling.plan.interrupts = request_cycles(random, 10, 20000, 10, 90);
-  return {filling};
+  Step dense{buffer_fill(), HostPlan{}, Traffic{70, 10}};
+  dense.plan.interrupts = request_cycles(random, 10, 20000, 10, 90);
+  steps.push_back(dense);
+  return steps;
 }
 
 // R1: B traps in the third iteration, while fetch may already fill E and F
@@ -598,7 +606,15 @@ void add_trap_cases(std::map<std::string, Case>& all) {
       return trap_random(bench, options, seed);
     };
   }
-  all["trap_fir"] = trap_fir;
+  all["trap_fir"] = [](TopBench& bench, const Options& options) {
+    return trap_fir(bench, options, false);
+  };
+  all["trap_fir_piled"] = [](TopBench& bench, const Options& options) {
+    return trap_fir(bench, options, true);
+  };
+  all["trap_random_3_piled"] = [](TopBench& bench, const Options& options) {
+    return trap_random(bench, options, 3, true);
+  };
 
   using Steps = std::function<std::vector<Step>(uint32_t)>;
   const std::vector<std::pair<std::string, Steps>> directed = {
