@@ -25,12 +25,12 @@ test does not exist yet says so.
      - High
      - An enabled overflow at element 13 traps again on every resume
      - Resume suppresses a watchpoint or binary32 cause at the resumed element only, and only once it has trapped there (see 2-3)
-     - ``unit-trap`` (random binary32 and watchpoint causes with resumes, each event trapping once, checked against the testbench's model). nvp_fma, which applies the suppression, is not built; ``trap_r5`` and ``trap_2_3`` stand in a watchpoint for the binary32 cause (the watchpoint traps once and the resumed element completes), and every trap of every ``trap_*`` case is checked against the model, which suppresses the cause only at the taken element. The binary32 form waits for nvp_fma. ``trap_r5`` passes. ``trap_2_3`` fails on design assertion RequestStable when an interrupt follows the resume from the watchpoint trap (listed in ``dv/known_failures.txt``).
+     - ``unit-trap`` (random binary32 and watchpoint causes with resumes, each event trapping once, checked against the testbench's model). nvp_fma, which applies the suppression, is not built; ``trap_r5`` and ``trap_2_3`` stand in a watchpoint for the binary32 cause (the watchpoint traps once and the resumed element completes), and every trap of every ``trap_*`` case is checked against the model, which suppresses the cause only at the taken element. The binary32 form waits for nvp_fma. Both pass.
    * - R3
      - High
      - An interrupt picks element 24 of a load whose group 2 faults at element 18
      - The interrupt point is fixed only once the issued groups have cleared, a fault among them wins, never below the resume element. An element operand is read with the first group issued
-     - ``unit-trap`` (directed: interrupt after group 2 of a load faulting at element 18 issued; random trap points against the model); ``trap_r3`` (a region fault at element 18 and an interrupt at every second cycle of a 60-cycle sweep; the model rejects a point above an unreported fault or below the resume element). ``trap_r3`` fails on design assertion RequestStable when an interrupt follows the resume from the region fault (listed in ``dv/known_failures.txt``).
+     - ``unit-trap`` (directed: interrupt after group 2 of a load faulting at element 18 issued; random trap points against the model); ``trap_r3`` (a region fault at element 18 and an interrupt at every second cycle of a 60-cycle sweep; the model rejects a point above an unreported fault or below the resume element). ``trap_r3`` passes.
    * - R4
      - High
      - A stride-16 store sends 32 words to one bank and an interrupt waits 46 cycles
@@ -75,7 +75,7 @@ test does not exist yet says so.
      - Low
      - The write rule blocked the lanes below the trap element
      - Those lanes count as cleared when the trap is taken
-     - ``unit-trap_top`` (elements 16 to 19 of a load faulting at 20 land and are not loaded again); ``trap_r12`` (a store watchpoint at element 13; the TCM image is compared with the model once QUIESCENT is high, so lanes 8 to 12 must have landed). ``trap_r12`` fails on design assertion RequestStable when an interrupt follows the resume from the watchpoint trap (listed in ``dv/known_failures.txt``).
+     - ``unit-trap_top`` (elements 16 to 19 of a load faulting at 20 land and are not loaded again); ``trap_r12`` (a store watchpoint at element 13; the TCM image is compared with the model once QUIESCENT is high, so lanes 8 to 12 must have landed). ``trap_r12`` passes.
    * - 2-1
      - High
      - A resumed binary32 MAC re-reads its scalar from v3[2] after its own group 0 overwrote it
@@ -90,7 +90,7 @@ test does not exist yet says so.
      - High
      - A watchpoint and an interrupt at the same element either lose or repeat the watchpoint
      - Taken flags for watchpoint and binary32 with the saved element, set when the cause traps, cleared when the element completes
-     - ``unit-trap`` (directed: protection, then the watchpoint at the same element once, then an interrupt at that element keeping the flag; random); ``trap_2_3`` (a watchpoint on element 16 with an interrupt at every cycle of a 45-cycle sweep and the request held through half the resumes; WATCH_TAKEN is checked at every trap and the trap count must equal the model's). The binary32 form is a planned case. ``trap_2_3`` fails on design assertion RequestStable when an interrupt follows the resume from the watchpoint trap (listed in ``dv/known_failures.txt``).
+     - ``unit-trap`` (directed: protection, then the watchpoint at the same element once, then an interrupt at that element keeping the flag; random); ``trap_2_3`` (a watchpoint on element 16 with an interrupt at every cycle of a 45-cycle sweep and the request held through half the resumes; WATCH_TAKEN is checked at every trap and the trap count must equal the model's). The binary32 form is a planned case. ``trap_2_3`` passes.
    * - 2-4
      - High
      - An undefined command inside a loop body is dropped, so the next command is pulled into the body and runs 100 times

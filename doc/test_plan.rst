@@ -142,15 +142,14 @@ Each case prints its trap points by cause into ``build/top/results.txt``, and
 
 The request schedule stands still while the unit is trapped or halted, so that
 requests do not pile up behind a trap and hold the unit at one point.
-``trap_random_3_piled`` and ``trap_fir_piled`` run without that pause and keep
-two failures that the piled-up schedule found. On the design as merged last,
-nine trap cases fail and are listed with their first failure in
-``dv/known_failures.txt``: three random cases on design assertion
-SquashKeepsAcRs in an interrupt entry, four cases on design assertion
-RequestStable when an interrupt follows a resume within a few cycles,
+``trap_random_3_piled`` and ``trap_fir_piled`` run without that pause, with
+the traffic of their base cases, because the piled-up schedule found failures
+of its own. On the design as merged last, five trap cases fail and are listed
+with their first failure in ``dv/known_failures.txt``: three random cases on
+design assertion SquashKeepsAcRs in an interrupt entry,
 ``trap_random_3_piled`` because QUIESCENT never rises after an interrupt trap,
 and ``trap_abort`` because after an ABORT the unit runs a command of the
-aborted program. The passing trap cases take 494 trap points between them, by
+aborted program. The passing trap cases take 813 trap points between them, by
 every cause but binary32 and abort, with a worst entry of 16 cycles. The
 binary32 cause is not exercised, because nvp_fma is not built. The model keeps
 a hook for it: a unit runner reports the first excepting element and honours

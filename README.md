@@ -97,7 +97,7 @@ read_slang) are taken from the machine.
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
 | Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,133 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
-| Unit, top-level and model tests | 54 passed, 9 known failures (trap cases) | all pass | `make test` |
+| Unit, top-level and model tests | 58 passed, 5 known failures (trap cases) | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05), before trap taking was built; not run again since | every mutant killed, at most two waived | `make mutants` |
 
 ## Known issues
@@ -138,10 +138,10 @@ not built yet.
   into the buffer, and one after a squash.
 - A load that may overlap a waiting indexed store is held on a word-range
   compare, which can hold loads that do not overlap.
-- Nine top-level trap cases fail on the design (``dv/known_failures.txt``):
-  design assertions SquashKeepsAcRs and RequestStable fire in interrupt
-  entries, QUIESCENT never rises after one interrupt trap, and after an ABORT
-  the unit runs a command of the aborted program.
+- Five top-level trap cases fail on the design (``dv/known_failures.txt``):
+  design assertion SquashKeepsAcRs fires in interrupt entries, QUIESCENT
+  never rises after one interrupt trap, and after an ABORT the unit runs a
+  command of the aborted program.
   The trap cases time entry for interrupts and halts only, since the detection
   cycle of a fault is not visible at the ports, and they see the design's
   accumulators only through readouts, which leave bits 0 to 14 of each entry
