@@ -913,8 +913,8 @@ void test_traps() {
     model.resume();
     check(model.commit(state), "first load completes past the suppressed watchpoint");
     check(!model.commit(state), "second load traps at the watchpoint again");
-    check(!model.trap_record().watch_taken || model.trap_record().element == 16,
-          "flag belongs to the new load");
+    check_eq(model.trap_record().element, 16, "second load at element 16");
+    check_eq(model.trap_record().cause, kCauseWatchpoint, "second load watch cause");
     check_eq(model.trap_record().point.slot, 2, "slot of the second load");
     model.resume();
     check(model.commit(state), "second load completes");
@@ -937,7 +937,6 @@ void test_traps() {
     check(!model.interrupt(kCauseInterrupt, 3, reason), "no point inside a group");
     check(!model.interrupt(kCauseInterrupt, 64, reason), "no point past the last group");
     check(model.interrupt(kCauseInterrupt, 24, reason), "load at group 3");
-    check_eq(model.tcm(0) == model.tcm(0), 1, "image untouched");
     model.resume();
     check(!model.interrupt(kCauseInterrupt, 16, reason), "never below the resume element");
     check(model.commit(state), "load completes");
