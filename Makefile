@@ -71,8 +71,8 @@ unit-fma: fma-vectors
 -include dv/top/top.mk
 
 # Reference model self-test
-MODEL_SRC := dv/model/nvp_model.cpp dv/programs/programs.cpp dv/programs/random_program.cpp \
-  $(MODEL_UNITS_SRC)
+MODEL_SRC := dv/model/nvp_model.cpp dv/model/nvp_model_trap.cpp dv/programs/programs.cpp \
+  dv/programs/random_program.cpp $(MODEL_UNITS_SRC)
 MODEL_TEST_SRC := dv/model/test_model.cpp dv/model/test_binary32.cpp dv/model/test_model_perm.cpp \
   dv/model/test_model_rot.cpp
 $(BUILD)/model/test_model: $(MODEL_SRC) $(MODEL_TEST_SRC) $(wildcard dv/model/*.h dv/programs/*.h)

@@ -80,9 +80,9 @@ unit-trap_top       nvp_top: a protection fault and resume, an interrupt and a
                     halt in a loop, a fault in the last pass of a loop, an
                     interrupt behind slow stores and an abort, against
                     hand-worked TCM contents and records
-model-test          The reference model against hand-worked values, and its
-                    binary32 element operations against softfloatpy vectors
-                    made at test time
+model-test          The reference model against hand-worked values, trap records
+                    and resume included, and its binary32 element operations
+                    against softfloatpy vectors made at test time
 fp_chain,           binary32 instructions chained with loads, conversions, a
 fp_modes_in_flight, Q31 MAC and stores. FRM, FTZ and the trap enables changed
 fp_element_operand, with FMAs in flight, RND_EN, element operands with circular
@@ -93,8 +93,12 @@ fp_beside_mac       A three-source FMA stream beside a two-source MAC stream,
 fp_corners          One instruction per case at VL 8, each with its own FLAGS
                     check, for the readings listed under "binary32 model"
 fp_trap_overflow,   An enabled overflow at element 13 and an enabled invalid at
-fp_trap_invalid     element 5. The lanes below the trap element must be
-                    written. Both fail until trap taking is built
+fp_trap_invalid     element 5, taken and resumed by the host model, alone and
+                    under an interrupt at every second cycle around the trap.
+                    The lanes below the trap element are written before the
+                    trap, and after the resume the element holds its IEEE
+                    default result with its flags set. Every run must take
+                    the binary32 trap exactly once
 mixed_1 to _4       Random programs that mix Q15, Q31 and binary32 with loads,
                     stores and mode changes in flight, trap enables included.
                     Operands include binary32 zeros, subnormals, extremes and
@@ -161,8 +165,10 @@ The model reads the specification as follows where it leaves room:
 - VQCVTF raises inexact when it rounds, and invalid alone when it clamps.
 - An FMA of infinity times zero raises invalid even when c is a quiet NaN.
 - An element that traps writes nothing, and the elements below it write with
-  their flags. The model then stops with TRAP_CAUSE 2 and the element, because
-  trap taking is not modelled yet.
+  their flags. On resume with FP_TAKEN set, that element writes the default
+  result and sets its flags, and a later element of the same instruction can
+  trap again.
+
 Rotator, permute and FFT tests
 ------------------------------
 
@@ -255,11 +261,119 @@ VD+1 of a two-output instruction is taken to wrap from v31 to v0, as the
 element operand register does, and the programs never use VD = 31 with two
 outputs.
 
-Planned cases for parts not built yet
--------------------------------------
+Every top-level run also checks that each commit's tag is the next in age
+order after the previous one (the check restarts after a trap, an abort or a
+reset), every IRQ_STATUS bit with its ``irq_o`` and its write-one-to-clear at
+the end, and the result-slot rule exactly. A program that breaks the rule
+fails at load with the first command a rule-keeping host could never send.
+Loop bodies in the directed and random programs are sized so that they keep
+it.
 
-These cases wait for trap taking and interrupts. Each is written down here so that the first test of that
-part includes it.
+Traps
+-----
+
+The host model in the top-level harness answers every trap the way a driver
+would. It enables IRQ_EN.TRAP and HALT, and when ``irq_o`` rises it reads
+STATUS, IRQ_STATUS and the trap record, checks them against the model, waits
+for STATUS.QUIESCENT, compares the whole TCM and register file with the model,
+removes the cause, clears IRQ_STATUS and writes CTRL.RESUME.
+
+For a protection fault or a watchpoint the model predicts the trapping
+instruction, the element, the detail, the taken flags, TRAP_POS and the
+committed LOOPn, FILL, An and MODE exactly. For an interrupt, a halt or an
+abort the design chooses the point, so the harness checks that it is one the
+interrupt rule allows: the instruction the model commits next, at its resume
+element or at a later group boundary of a load or store, with no fault of the
+model below it. The model then stops there and runs the elements below the
+point. A region fault is removed by opening every region that denies the
+element, and a watchpoint is left in place because the taken flag suppresses
+it on resume. With a chance set per case the handler then arms a new region or
+watchpoint elsewhere, writes MODE, FLAGS and CTRL.HALT while trapped, or leaves
+``irq_req_i`` high through the resume, which must trap again at once.
+
+Requests come at seeded cycles. An interrupt is held until a trap with cause 4
+is taken, and a request that a fault trap overtook is raised again after the
+resume. Entry latency is the number of cycles from detection (the cycle after
+the sampling edge of ``irq_req_i``, or after the access phase of the CTRL.HALT
+write) to the cycle in which ``irq_o`` rises, which is the cycle STATUS.TRAPPED
+or HALTED rises. Each case prints the worst latency, and one above 32 cycles
+fails the case. The detection cycle of a fault lies inside the unit and is not
+visible at the ports, so fault entries are not timed.
+
+At the end of every run the trapped model's TCM, registers, accumulators,
+address registers, MODE, FLAGS and commit count must equal those of a second
+model that ran the same program without any trap, and the design's TCM,
+registers and committed state must equal the trapped model's. The design's
+accumulators have no backdoor, so every trap program ends with three readouts
+of accumulator vector 0 at VL 64, which reach every entry of every lane: bits
+31 to 62 and 48 to 79 in Q31 format and bits 15 to 30 in Q15 format, with
+floor rounding and wrap. Bits 0 to 14 are not compared.
+
+======================= ========================================================
+Test                    What it covers
+======================= ========================================================
+trap_random_1 to _4     Random programs under interrupts every 60 to 400 cycles,
+                        halts, a region and a watchpoint re-armed after 60% of
+                        the traps, held requests and writes while trapped
+trap_fir                The FIR with a watchpoint on element 63 of one delay-
+                        line vector (one trap per sample), interrupts and halts
+trap_last_iterations    Three loop levels with a watchpoint in the last outer
+                        iteration, one in the last middle iteration and a region
+                        in the last innermost iteration, alone and under
+                        interrupts
+trap_last_element_wrap  A load that ends an inner and an outer body traps at
+                        its last element in the last inner iteration, where the
+                        outer loop wraps, alone and under interrupts
+trap_circular_wrap      A 12-word circular buffer that wraps at element 2 of
+                        group 0, a watchpoint on the wrapped word and a region
+                        on a store, alone and under interrupts
+trap_chained_consumer   A MAC and readout chained behind a load that faults at
+                        element 20, alone and under interrupts
+trap_buffer_fill        Interrupts every 10 to 90 cycles while a 40-entry body
+                        fills the loop buffer from a slow command stream
+trap_r1 to trap_r12     The design review rows R1, R3, R4, R5 and R12, most of
+                        them under an interrupt at every cycle or every few
+                        cycles of a sweep (see the design review for each)
+trap_2_1 to _3          The design review rows 2-1, 2-2 and 2-3
+trap_2_1_binary32       Row 2-1 with a binary32 VFMA whose element operand v3[2]
+                        is in its own destination. Elements 21 and 45 overflow
+                        in both VFMAs, so each resumes twice after its lanes
+                        overwrote v3[2], alone and under an interrupt at every
+                        cycle of a sweep
+trap_mixed_1, _2        Mixed-format random programs whose trap-enable windows
+                        hold binary32 instructions on special operands, so that
+                        overflow and invalid trap among the other causes of
+                        trap_random
+trap_abort              ABORT at three cycles of a running program and at the
+                        first and fourth trap, each followed by a program that
+                        must run normally from the committed An and MODE
+trap_reset              Reset one to twelve cycles after an interrupt request
+                        and one to eight cycles after a RESUME write, an APB
+                        read of TRAP_CAUSE in the first cycle after reset, the
+                        reset values of the trap record, and the program again
+                        to the end
+======================= ========================================================
+
+Each case prints its trap points by cause into ``build/top/results.txt``, and
+``+trace`` prints every request and trap as it happens.
+
+The request schedule stands still while the unit is trapped or halted, so that
+requests do not pile up behind a trap and hold the unit at one point.
+``trap_random_3_piled`` and ``trap_fir_piled`` run without that pause, with
+the traffic of their base cases, because the piled-up schedule found failures
+of its own. The trap cases that fail on the current design are listed with
+their first failure in ``dv/known_failures.txt``.
+
+For a binary32 trap the model predicts the point as for a fault, and the host
+resumes without changing anything, so the trapping element writes its default
+result on resume. The run without traps that every run is compared with
+resumes its own binary32 traps in the same way.
+
+Planned cases
+-------------
+
+These cases are not written yet. Each is written down here so that the first
+test of its part includes it.
 
 .. list-table::
    :header-rows: 1
@@ -267,24 +381,15 @@ part includes it.
 
    * - Case
      - Test
-   * - binary32 trap and resume at the top level
-     - fp_trap_overflow and fp_trap_invalid with the handler clearing nothing
-       and resuming, so that the trapping element writes its default result
-       and sets its flag exactly once.
-   * - Element operand after a trap
-     - A binary32 multiply-accumulate ``v3 = v3[2] * v4 + v5`` at VL 64 with the
-       overflow trap enabled overflows at element 20. After resume, elements
-       20 to 63 must use the saved operand 2.0, not the 7.0 that group 0 wrote
-       into v3[2]. The same with a host interrupt in mid-instruction.
    * - Interrupt with a fully issued horizon
      - VL 8 and a long loop of independent binary32 FMAs with traps enabled.
-       An interrupt must be taken within 32 cycles of the request.
-   * - Watchpoint and interrupt at one element
-     - A watchpoint on element 16 of a load, with an interrupt before group 2
-       issues, in both orders. The watchpoint must trap exactly once. The
-       same for an enabled overflow at element 16.
-   * - Requirements' corner cases
-     - A trap on the last element of an inner loop that wraps the outer loop,
-       an interrupt while the loop buffer fills, a chained reduction whose
-       producer traps, and hundreds of trap points on fixed seeds including
-       the last iteration at every loop level.
+       An interrupt must be taken within 32 cycles of the request. The load
+       and store form of this case is ``trap_2_2``.
+   * - Overflow and interrupt at one element
+     - An enabled overflow at element 16 with an interrupt before group 2
+       issues, in both orders. The overflow must trap exactly once. The
+       watchpoint form of this case is ``trap_2_3``, and ``fp_trap_overflow``
+       sweeps interrupts around an overflow at element 13.
+   * - Chained reduction
+     - A VREDSUM chained behind a load that faults in its last group. The MAC
+       form of this case is ``trap_chained_consumer``.

@@ -187,7 +187,8 @@ void test_instructions() {
     check_eq(model.flag_bits(), kFlagInexact, "sticky inexact");
   }
 
-  // Elements 0 to 12 write, element 13 overflows with TRAP_OVF and stops the unit
+  // Elements 0 to 12 write, element 13 overflows with TRAP_OVF and traps. The resume writes
+  // infinity at 13, then element 14 traps on its own.
   {
     Model model;
     fill(model, 1, 0x3F800000);
@@ -197,13 +198,28 @@ void test_instructions() {
     fill(model, 8, 0xDEADBEEF);
     commit_all(model, {setmode(mode_bits(2, true, 0, false, true, false)), setvl(32),
                        vfp(kVfmul, 8, 1, 2, 0), ret(1)});
-    check_eq(model.stopped(), 1, "overflow trap stops the unit");
-    check_eq(model.trap_cause(), 2 | 13 << 8, "trap cause and element");
+    check_eq(model.trapped(), 1, "overflow trap stops the unit");
+    check_eq(model.trap_cause(), 2 | 13 << 8 | 1 << 17, "trap cause, element and FP_TAKEN");
     check_eq(model.vreg(8, 12), 0x40000000, "element below the trap writes");
     check_eq(model.vreg(8, 13), 0xDEADBEEF, "trapping element does not write");
     check_eq(model.vreg(8, 14), 0xDEADBEEF, "element above the trap does not write");
     check_eq(model.flag_bits(), 0, "no flag from the trapping element");
     check_eq(model.pending_results(), 0, "younger instruction does not run");
+
+    model.resume();
+    commit_all(model, {});
+    check_eq(model.trap_cause(), 2 | 14 << 8 | 1 << 17, "next element traps after the resume");
+    check_eq(model.vreg(8, 13), 0x7F800000, "suppressed element writes infinity");
+    check_eq(model.vreg(8, 14), 0xDEADBEEF, "second trapping element does not write");
+    check_eq(model.flag_bits(), kFlagOverflow | kFlagInexact, "suppressed element sets its flags");
+
+    model.resume();
+    commit_all(model, {});
+    check_eq(model.trapped(), 0, "runs to the end after the second resume");
+    check_eq(model.traps(), 2, "two traps");
+    check_eq(model.vreg(8, 14), 0x7F800000, "second suppressed element");
+    check_eq(model.vreg(8, 31), 0x40000000, "last element");
+    check_eq(model.pending_results(), 1, "RET runs");
   }
 
   // The same overflow without the enable writes infinity, and invalid traps only with its own
@@ -215,9 +231,35 @@ void test_instructions() {
     model.set_vreg(1, 5, 0x00000000);
     commit_all(model, {setmode(mode_bits(2, true, 0, false, false, true)), setvl(8),
                        vfp(kVfmul, 8, 1, 2, 0)});
-    check_eq(model.trap_cause(), 2 | 5 << 8, "invalid traps at element 5");
+    check_eq(model.trap_cause(), 2 | 5 << 8 | 1 << 17, "invalid traps at element 5");
     check_eq(model.vreg(8, 4), 0x7F800000, "overflow below it writes infinity");
     check_eq(model.flag_bits(), kFlagOverflow | kFlagInexact, "its flags are kept");
+    model.resume();
+    commit_all(model, {});
+    check_eq(model.vreg(8, 5), 0x7FC00000, "suppressed invalid writes the quiet NaN");
+    check_eq(model.flag_bits(), kFlagInvalid | kFlagOverflow | kFlagInexact, "invalid flag set");
+    check_eq(model.trapped(), 0, "instruction completes");
+  }
+
+  // The element operand is v8[2] and VD is v8. Lanes 0 to 12 overwrite v8[2] before the trap,
+  // so the resumed pass must take the operand from the record.
+  {
+    Model model;
+    fill(model, 1, 0x3FC00000);
+    model.set_vreg(1, 13, 0x7F000000);
+    fill(model, 8, 0x40000000);
+    FpOptions element;
+    element.ar = 4;
+    commit_all(model, {setmode(mode_bits(2, true, 0, false, true, false)), setvl(24), seta(4, 2),
+                       vfp(kVfmul, 8, 1, 8, 0, kSrcElement, 0, element)});
+    check_eq(model.trap_cause(), 2 | 13 << 8 | 1 << 17 | 1 << 20, "trap with SCALAR_VALID");
+    check_eq(model.trap_record().scalar, 0x40000000, "TRAP_SCALAR holds the operand read");
+    check_eq(model.vreg(8, 2), 0x40400000, "operand element overwritten below the trap");
+    model.resume();
+    commit_all(model, {});
+    check_eq(model.vreg(8, 13), 0x7F800000, "suppressed element");
+    check_eq(model.vreg(8, 14), 0x40400000, "resumed lanes use the saved operand");
+    check_eq(model.vreg(8, 23), 0x40400000, "last lane uses the saved operand");
   }
 }
 
@@ -235,27 +277,37 @@ void test_programs() {
     Committed committed;
     while (model.commit(committed)) {
     }
-    check_eq(model.stopped(), 0, program.name + " runs to the end");
+    check_eq(model.trapped(), 0, program.name + " runs to the end");
     check_eq(model.error_bits(), 0, program.name + " has no rejection");
     check_eq(model.commits() >= program.commands.size(), 1, program.name + " commits");
   }
 }
 
-// An enabled exception stops the unit at its element, with the lanes below written
+// An enabled exception traps at its element with the lanes below written, and the resume
+// writes the default result there
 void test_trap_programs() {
   const std::vector<Program> programs = binary32_trap_programs();
   const uint32_t elements[] = {13, 5};
+  const uint32_t defaults[] = {0x7F800000, 0x7FC00000};
   for (size_t index = 0; index < programs.size(); ++index) {
     const Program& program = programs[index];
+    const uint32_t element = elements[index];
     Model model;
     load_image(model, program);
     for (const Command& command : program.commands) model.push(command);
     Committed committed;
     while (model.commit(committed)) {
     }
-    check_eq(model.trap_cause(), 2 | elements[index] << 8, program.name + " trap cause");
-    check_eq(model.vreg(4, elements[index] - 1), 0x40400000, program.name + " lane below");
+    check_eq(model.trap_cause(), 2 | element << 8 | 1 << 17, program.name + " trap cause");
+    check_eq(model.vreg(4, element - 1), 0x40400000, program.name + " lane below");
     check_eq(model.pending_results(), 0, program.name + " RET after it does not run");
+    model.resume();
+    while (model.commit(committed)) {
+    }
+    check_eq(model.trapped(), 0, program.name + " runs to the end after the resume");
+    check_eq(model.vreg(4, element), defaults[index], program.name + " default result");
+    check_eq(model.vreg(4, element + 1), 0x40400000, program.name + " lane above");
+    check_eq(model.pending_results(), 1, program.name + " RET after the resume");
   }
 }
 

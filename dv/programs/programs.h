@@ -108,12 +108,21 @@ std::vector<Program> directed_programs();
 std::vector<Program> binary32_programs();
 // One-instruction cases of single readings, run one after another by fp_corners
 std::vector<Program> binary32_corner_programs();
-// An enabled overflow and an enabled invalid, each stopping the unit at its element
+// An enabled overflow and an enabled invalid, each trapping at its element
 std::vector<Program> binary32_trap_programs();
 
+// Results each command produces over the whole program, from the loop nesting rules (a rejected
+// LOOP runs its body as plain instructions)
+std::vector<uint32_t> result_counts(const std::vector<Command>& commands);
+
+// First command that a host keeping the result-slot rule can never send, because the results it
+// waits for need commands behind it; commands.size() when there is none
+size_t result_rule_break(const std::vector<Command>& commands, uint32_t slots);
+
 // Legal random program; the same seed and mode give the same program. The mixed mode adds
-// binary32 instructions and binary32 mode changes to the main path.
-enum class RandomMode { kMainPath, kMixed };
+// binary32 instructions and binary32 mode changes to the main path, and kMixedTraps also puts
+// trapping binary32 instructions inside its trap-enable windows.
+enum class RandomMode { kMainPath, kMixed, kMixedTraps };
 Program random_program(uint32_t seed, int items, RandomMode mode = RandomMode::kMainPath);
 
 }  // namespace nvp

@@ -67,6 +67,7 @@ class Generator {
 
   std::mt19937 random_;
   RandomMode mode_;
+  bool mixed() const { return mode_ != RandomMode::kMainPath; }
   std::array<Pointer, kAregs> pointers_{};
   std::unique_ptr<VectorItems> vector_items_;
 };
@@ -82,10 +83,10 @@ uint32_t Generator::element_value() {
   static const uint32_t binary32_edges[] = {
       0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0x7F800001, 0x00000001,
       0x807FFFFF, 0x00800000, 0x7F7FFFFF, 0x3F800000, 0x33800000, 0x3F7FFFFF, 0x4F000000};
-  if (mode_ == RandomMode::kMixed && chance(10)) {
+  if (mixed() && chance(10)) {
     return binary32_edges[below(sizeof(binary32_edges) / sizeof(binary32_edges[0]))];
   }
-  if (mode_ == RandomMode::kMixed && chance(40)) {
+  if (mixed() && chance(40)) {
     const uint32_t exponent = chance(20) ? below(24) : 120 + below(16);
     return (random_() & 0x80000000u) | exponent << 23 | (random_() & 0x7FFFFF);
   }
@@ -169,7 +170,8 @@ void Generator::mode_change(std::vector<Command>& out) {
 }
 
 // Trap enables on around instructions that cannot raise overflow or invalid, then off again,
-// so the enables change with binary32 work in flight and nothing traps
+// so the enables change with binary32 work in flight and nothing traps. With traps drawn, most
+// windows hold binary32 instructions that can trap.
 void Generator::trap_window(std::vector<Command>& out) {
   static const uint32_t quiet[] = {kVfabs, kVfneg, kVfcvtq};
   out.push_back(setmode(mode_bits(below(4), chance(50), below(4), chance(30), chance(70),
@@ -180,6 +182,8 @@ void Generator::trap_window(std::vector<Command>& out) {
       mac_instruction(out);
     } else if (pick == 1) {
       memory_instruction(out, false);
+    } else if (mode_ == RandomMode::kMixedTraps && chance(60)) {
+      binary32_instruction(out);
     } else {
       out.push_back(vfp(quiet[below(3)], below(kIndexRegs), below(kRegs), 0, 0, kSrcVector));
     }
@@ -359,7 +363,7 @@ std::vector<Command> Generator::body(int depth, int budget) {
       out.insert(out.end(), inner.begin(), inner.end());
     } else {
       std::vector<Command> one;
-      if (mode_ == RandomMode::kMixed) {
+      if (mixed()) {
         mixed_instruction(one, true);
       } else {
         instruction(one, true);
@@ -372,9 +376,33 @@ std::vector<Command> Generator::body(int depth, int budget) {
   return out;
 }
 
+// A host keeps at most kResultSlots results outstanding, so a loop that would return more has its
+// RET turned into a NOP and its GETA into the ADDA of the same post-modify. Each loop then stays
+// within the slots on its own and no random draw moves.
+void limit_results(std::vector<Command>& loop_and_body) {
+  const std::vector<uint32_t> counts = result_counts(loop_and_body);
+  uint64_t total = 0;
+  for (uint32_t count : counts) total += count;
+  if (total <= kResultSlots) return;
+  for (size_t index = 0; index < loop_and_body.size(); ++index) {
+    if (counts[index] == 0) continue;
+    Command& command = loop_and_body[index];
+    const uint64_t word = command.instr;
+    const uint32_t ar = static_cast<uint32_t>((word >> 33) & 7);
+    const bool postmod = (word >> 22) & 1;
+    const bool circ = (word >> 11) & 1;
+    const uint32_t func = static_cast<uint32_t>((word >> 56) & 31);
+    if (func == kGeta && postmod) {
+      command = adda(ar, static_cast<int32_t>(command.scalar1), circ);
+    } else {
+      command = nop();
+    }
+  }
+}
+
 Program Generator::build(uint32_t seed, int items) {
   Program p;
-  p.name = (mode_ == RandomMode::kMixed ? "mixed_" : "random_") + std::to_string(seed);
+  p.name = (mixed() ? "mixed_" : "random_") + std::to_string(seed);
 
   // Initial image
   for (uint32_t word = kDataLow / 4; word < kDataHigh / 4; ++word) {
@@ -418,8 +446,10 @@ Program Generator::build(uint32_t seed, int items) {
     if (chance(12)) {
       std::vector<Command> inner = body(1, 24);
       const uint32_t count = chance(10) ? 0 : (chance(20) ? 1 : 2 + below(4));
-      c.push_back(loop(count, static_cast<uint32_t>(inner.size())));
-      c.insert(c.end(), inner.begin(), inner.end());
+      std::vector<Command> whole = {loop(count, static_cast<uint32_t>(inner.size()))};
+      whole.insert(whole.end(), inner.begin(), inner.end());
+      limit_results(whole);
+      c.insert(c.end(), whole.begin(), whole.end());
       for (int ar = kCircularRegs; ar < kAregs; ++ar) {
         if (!pointers_[ar].known) {
           pointers_[ar].known = true;
@@ -427,7 +457,7 @@ Program Generator::build(uint32_t seed, int items) {
           c.push_back(seta(static_cast<uint32_t>(ar), pointers_[ar].addr));
         }
       }
-    } else if (mode_ == RandomMode::kMixed) {
+    } else if (mixed()) {
       if (chance(4)) {
         trap_window(c);
       } else {

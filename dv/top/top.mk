@@ -16,7 +16,12 @@ TOP_TESTS := fir biquad \
   mixed_1 mixed_2 mixed_3 mixed_4 \
   rotator_modes permute_functions permute_q15_reductions \
   fft_1024_1 fft_1024_2 fft_1024_3 fft_1024_headroom fft_4096_1 polar_db \
-  random_vector_1 random_vector_2 random_vector_3 random_vector_4
+  random_vector_1 random_vector_2 random_vector_3 random_vector_4 \
+  trap_random_1 trap_random_2 trap_random_3 trap_random_4 trap_random_3_piled trap_fir \
+  trap_fir_piled \
+  trap_last_iterations trap_last_element_wrap trap_circular_wrap trap_chained_consumer \
+  trap_buffer_fill trap_r1 trap_r3 trap_r4 trap_r5 trap_r12 trap_2_1 trap_2_1_binary32 \
+  trap_2_2 trap_2_3 trap_mixed_1 trap_mixed_2 trap_abort trap_reset
 
 # Cases the binary knows that test-top leaves out on purpose: a program from a
 # file, and one random, mixed or vector program on the seed given with +seed=
@@ -28,8 +33,9 @@ MODEL_UNITS_SRC := dv/model/nvp_model_fp.cpp dv/model/nvp_model_rot.cpp dv/model
   dv/programs/biquad.cpp dv/programs/fp_programs.cpp dv/programs/programs_spectral.cpp \
   dv/programs/random_vector.cpp
 
-TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/model/nvp_model.cpp \
-  dv/programs/programs.cpp dv/programs/random_program.cpp $(MODEL_UNITS_SRC)
+TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/top/top_host.cpp dv/top/top_traps.cpp \
+  dv/model/nvp_model.cpp dv/model/nvp_model_trap.cpp dv/programs/programs.cpp \
+  dv/programs/random_program.cpp $(MODEL_UNITS_SRC)
 TOP_INCLUDES := -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/programs
 TOP_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --build-jobs 4 \

@@ -14,55 +14,22 @@
 #include "programs_spectral.h"
 #include "random_vector.h"
 #include "top_bench.h"
+#include "top_cases.h"
 #include "verilated.h"
 
 namespace {
 
-constexpr uint32_t kRegId = 0x000;
 constexpr uint32_t kRegFlags = 0x010;
-constexpr uint32_t kRegIrqEn = 0x014;
 constexpr uint32_t kRegMode = 0x020;
 constexpr uint32_t kIdValue = 0x4E561008;
-constexpr uint32_t kModeReset = 64 | (2u << 7) | (1u << 9);
 
 constexpr int kRandomItems = 300;
 constexpr uint32_t kRandomSeeds = 6;
 constexpr uint32_t kMixedSeeds = 4;
 constexpr uint32_t kRandomVectorSeeds = 4;
 constexpr uint32_t kFftSeeds = 3;
-constexpr uint64_t kCycleBound = 3'000'000;
 constexpr double kFirTarget = 0.90;
 constexpr double kBiquadTarget = 0.85;
-
-struct Options {
-  std::string test;
-  uint32_t seed = 1;
-  std::string results = "build/top/results.txt";
-  std::string program;
-};
-
-using Case = std::function<bool(TopBench&, const Options&)>;
-
-// Reset, identification and the APB error responses, before every case
-void start(TopBench& bench) {
-  bench.reset(4);
-  bench.check_reset_state();
-
-  const uint32_t id = bench.apb_read(kRegId);
-  bench.expect_equal("ID", kIdValue, id);
-  bench.set_slots((id & 0xFF) ? (id & 0xFF) : nvp::kResultSlots);
-
-  bench.apb_write(kRegIrqEn, 0xF, 0x1, true);
-  bench.expect_equal("IRQ_EN after a refused write", 0, bench.apb_read(kRegIrqEn));
-  bench.apb_write(kRegMode, kModeReset, 0xF, false);
-  bench.expect_equal("MODE", kModeReset, bench.apb_read(kRegMode));
-}
-
-bool run_program(TopBench& bench, const nvp::Program& program, const Traffic& traffic) {
-  start(bench);
-  bench.load(program, traffic);
-  return bench.run(kCycleBound);
-}
 
 // Appends the kernel's MAC utilization to the results file. A missed target is
 // reported there and does not fail the case.
@@ -294,12 +261,6 @@ std::map<std::string, Case> cases() {
     }
     return passed;
   };
-  for (const nvp::Program& program : nvp::binary32_trap_programs()) {
-    const std::string name = "fp_" + program.name;
-    all[name] = [program](TopBench& bench, const Options&) {
-      return run_program(bench, program, Traffic{0, 0});
-    };
-  }
   for (uint32_t seed = 1; seed <= kMixedSeeds; seed++) {
     all["mixed_" + std::to_string(seed)] = [seed](TopBench& bench, const Options&) {
       return run_program(bench, nvp::random_program(seed, kRandomItems, nvp::RandomMode::kMixed),
@@ -311,6 +272,8 @@ std::map<std::string, Case> cases() {
                        nvp::random_program(options.seed, kRandomItems, nvp::RandomMode::kMixed),
                        Traffic{30, 40});
   };
+
+  add_trap_cases(all);
 
   all["random"] = [](TopBench& bench, const Options& options) {
     return run_program(bench, nvp::random_program(options.seed, kRandomItems), Traffic{30, 40});
@@ -333,6 +296,28 @@ std::map<std::string, Case> cases() {
 }
 
 }  // namespace
+
+// Reset, identification and the APB error responses, before every case
+void start(TopBench& bench) {
+  bench.reset(4);
+  bench.check_reset_state();
+
+  const uint32_t id = bench.apb_read(kRegId);
+  bench.expect_equal("ID", kIdValue, id);
+  bench.set_slots((id & 0xFF) ? (id & 0xFF) : nvp::kResultSlots);
+
+  bench.apb_write(kRegIrqEn, 0xF, 0x1, true);
+  bench.expect_equal("IRQ_EN after a refused write", 0, bench.apb_read(kRegIrqEn));
+  bench.apb_write(kRegMode, kModeReset, 0xF, false);
+  bench.expect_equal("MODE", kModeReset, bench.apb_read(kRegMode));
+}
+
+bool run_program(TopBench& bench, const nvp::Program& program, const Traffic& traffic,
+                 const HostPlan& plan) {
+  start(bench);
+  bench.load(program, traffic, false, plan);
+  return bench.run(kCycleBound);
+}
 
 int main(int argc, char** argv) {
   Options options;
@@ -365,11 +350,19 @@ int main(int argc, char** argv) {
   context->randSeed(static_cast<int>(options.seed * 7919 + 17));
   context->commandArgs(argc, argv);
 
+  // A piled-up variant draws the same traffic as its base case
   uint32_t bench_seed = options.seed;
   if (!seed_given) {
-    for (char letter : options.test) bench_seed = bench_seed * 31 + static_cast<uint8_t>(letter);
+    std::string base = options.test;
+    const std::string piled = "_piled";
+    const size_t stem = base.size() > piled.size() ? base.size() - piled.size() : 0;
+    if (stem > 0 && base.compare(stem, piled.size(), piled) == 0) base.resize(stem);
+    for (char letter : base) bench_seed = bench_seed * 31 + static_cast<uint8_t>(letter);
   }
   TopBench bench(context.get(), options.test, bench_seed);
+  for (int index = 1; index < argc; index++) {
+    if (std::string(argv[index]) == "+trace") bench.set_trace(true);
+  }
   const bool passed = selected->second(bench, options);
 
   std::printf("%s: %llu cycles, %llu commits\n", options.test.c_str(),
