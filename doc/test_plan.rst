@@ -85,12 +85,15 @@ watchpoint elsewhere, writes MODE, FLAGS and CTRL.HALT while trapped, or leaves
 
 Requests come at seeded cycles. An interrupt is held until a trap with cause 4
 is taken, and a request that a fault trap overtook is raised again after the
-resume. Entry latency is the number of cycles from detection (the cycle after
-the sampling edge of ``irq_req_i``, or after the access phase of the CTRL.HALT
-write) to the cycle in which ``irq_o`` rises, which is the cycle STATUS.TRAPPED
-or HALTED rises. Each case prints the worst latency, and one above 32 cycles
-fails the case. The detection cycle of a fault lies inside the unit and is not
-visible at the ports, so fault entries are not timed.
+resume. Entry latency is the number of cycles from detection to the cycle in
+which ``irq_o`` rises, which is the cycle STATUS.TRAPPED or HALTED rises. For
+an interrupt or a halt, detection is taken from the ports (the cycle after the
+sampling edge of ``irq_req_i``, or after the access phase of the CTRL.HALT
+write). The detection cycle of a fault lies inside the unit, so for faults and
+watchpoints the harness takes the cycle in which the trap controller's
+``freeze_o`` rises, which the trap document names as the detection cycle. Each
+case prints the worst latency of both kinds, and one above 32 cycles fails the
+case.
 
 At the end of every run the trapped model's TCM, registers, accumulators,
 address registers, MODE, FLAGS and commit count must equal those of a second
@@ -150,10 +153,11 @@ design assertion SquashKeepsAcRs in an interrupt entry,
 ``trap_random_3_piled`` because QUIESCENT never rises after an interrupt trap,
 and ``trap_abort`` because after an ABORT the unit runs a command of the
 aborted program. The passing trap cases take 813 trap points between them, by
-every cause but binary32 and abort, with a worst entry of 16 cycles. The
-binary32 cause is not exercised, because nvp_fma is not built. The model keeps
-a hook for it: a unit runner reports the first excepting element and honours
-the binary32 taken flag.
+every cause but binary32 and abort, with a worst entry of 16 cycles for
+interrupts and halts and 13 for faults and watchpoints. The binary32 cause is
+not exercised, because nvp_fma is not built. The model keeps a hook for it: a
+unit runner reports the first excepting element and honours the binary32 taken
+flag.
 
 Planned cases for parts not built yet
 -------------------------------------

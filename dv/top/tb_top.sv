@@ -49,6 +49,9 @@ module tb_top
   output logic [NVP_AREGS-1:0][31:0]                    areg_length_o,
   output logic [31:0]                                   mode_o,
 
+  // trap controller leaves Run: the detection cycle of a fault
+  output logic freeze_o,
+
   // MAC operand handshake
   output logic       mac_fire_o,
   output logic       mac_q15_o,
@@ -145,6 +148,8 @@ module tb_top
   assign fill_o    = u_dut.u_loop.fill_o;
   assign filling_o = u_dut.u_loop.filling_o;
   assign mode_o    = 32'(u_dut.u_loop.mode_o);
+
+  assign freeze_o = u_dut.u_trap.u_ctrl.freeze_o;
 
   // MAC operand handshake
   assign mac_fire_o = u_dut.u_mac.opnd_valid_i && u_dut.u_mac.opnd_ready_o;

@@ -231,6 +231,11 @@ void TopBench::sample() {
     result_idle_cycles_++;
   }
 
+  // The trap controller freezes dispatch in the detection cycle, the only view of when a fault
+  // reaches the horizon
+  if (dut_->freeze_o && !freeze_seen_) freeze_cycle_ = cycle_;
+  freeze_seen_ = dut_->freeze_o;
+
   // trap entry as the host sees it
   if (dut_->irq_o && (irq_enable_ & 3) && !irq_seen_) {
     irq_seen_ = true;

@@ -48,6 +48,8 @@ struct TrapStats {
   uint64_t measured = 0;
   uint64_t worst = 0;
   uint64_t total_latency = 0;
+  uint64_t fault_measured = 0;   // fault entries, timed from the rise of freeze
+  uint64_t fault_worst = 0;
   uint64_t filling = 0;          // trap points while the loop buffer fills
   uint64_t from_buffer = 0;      // trap points in a later pass of a body
   uint64_t total() const {
@@ -231,5 +233,7 @@ class TopBench {
   bool aborting_ = false;
   bool reset_hit_ = false;
   bool trace_ = false;
+  bool freeze_seen_ = false;
+  uint64_t freeze_cycle_ = 0;
   uint64_t traps_at_load_ = 0;
 };

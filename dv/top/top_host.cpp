@@ -356,6 +356,16 @@ bool TopBench::handle_trap() {
            " cycles from detection, limit " + std::to_string(kEntryLimit));
     }
   }
+  const bool fault = cause >= nvp::kCauseProtection && cause <= nvp::kCauseWatchpoint;
+  if (fault && freeze_cycle_ <= entry) {
+    const uint64_t latency = entry - freeze_cycle_;
+    stats_.fault_measured++;
+    stats_.fault_worst = std::max(stats_.fault_worst, latency);
+    if (latency > kEntryLimit) {
+      fail(std::string(cause_name(cause)) + " entry took " + std::to_string(latency) +
+           " cycles from the rise of freeze, limit " + std::to_string(kEntryLimit));
+    }
+  }
   if (cause == nvp::kCauseHalt && !halt_pending_) fail("halt trap with no halt requested");
   if (cause == nvp::kCauseInterrupt && !interrupt_pending_) {
     fail("interrupt trap with irq_req_i low");
@@ -490,11 +500,12 @@ void TopBench::check_against_reference() {
 }
 
 void TopBench::report_traps(const std::string& results_file) {
-  char line[400];
+  char line[480];
   std::snprintf(line, sizeof line,
                 "%s trap points %llu (protection %llu, watchpoint %llu, interrupt %llu, halt "
                 "%llu, abort %llu; %llu while the loop buffer fills, %llu from the buffer), entry "
-                "latency worst %llu cycles over %llu measured (interrupts and halts), limit %llu\n",
+                "latency worst %llu cycles over %llu interrupts and halts, %llu over %llu faults "
+                "and watchpoints, limit %llu\n",
                 test_.c_str(), static_cast<unsigned long long>(stats_.total()),
                 static_cast<unsigned long long>(stats_.by_cause[1]),
                 static_cast<unsigned long long>(stats_.by_cause[3]),
@@ -505,6 +516,8 @@ void TopBench::report_traps(const std::string& results_file) {
                 static_cast<unsigned long long>(stats_.from_buffer),
                 static_cast<unsigned long long>(stats_.worst),
                 static_cast<unsigned long long>(stats_.measured),
+                static_cast<unsigned long long>(stats_.fault_worst),
+                static_cast<unsigned long long>(stats_.fault_measured),
                 static_cast<unsigned long long>(kEntryLimit));
   std::fputs(line, stdout);
   if (FILE* file = std::fopen(results_file.c_str(), "a")) {

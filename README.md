@@ -142,7 +142,6 @@ not built yet.
   design assertion SquashKeepsAcRs fires in interrupt entries, QUIESCENT
   never rises after one interrupt trap, and after an ABORT the unit runs a
   command of the aborted program.
-  The trap cases time entry for interrupts and halts only, since the detection
-  cycle of a fault is not visible at the ports, and they see the design's
-  accumulators only through readouts, which leave bits 0 to 14 of each entry
-  unchecked.
+  The trap cases time a fault entry from the rise of the trap controller's
+  ``freeze_o``, an internal signal, and they see the design's accumulators
+  only through readouts, which leave bits 0 to 14 of each entry unchecked.
