@@ -293,12 +293,15 @@ watchpoint elsewhere, writes MODE, FLAGS and CTRL.HALT while trapped, or leaves
 
 Requests come at seeded cycles. An interrupt is held until a trap with cause 4
 is taken, and a request that a fault trap overtook is raised again after the
-resume. Entry latency is the number of cycles from detection (the cycle after
-the sampling edge of ``irq_req_i``, or after the access phase of the CTRL.HALT
-write) to the cycle in which ``irq_o`` rises, which is the cycle STATUS.TRAPPED
-or HALTED rises. Each case prints the worst latency, and one above 32 cycles
-fails the case. The detection cycle of a fault lies inside the unit and is not
-visible at the ports, so fault entries are not timed.
+resume. Entry latency is the number of cycles from detection to the cycle in
+which ``irq_o`` rises, which is the cycle STATUS.TRAPPED or HALTED rises. For
+an interrupt or a halt, detection is taken from the ports (the cycle after the
+sampling edge of ``irq_req_i``, or after the access phase of the CTRL.HALT
+write). The detection cycle of a fault lies inside the unit, so for faults and
+watchpoints the harness takes the cycle in which the trap controller's
+``freeze_o`` rises, which the trap document names as the detection cycle. Each
+case prints the worst latency of both kinds, and one above 32 cycles fails the
+case.
 
 At the end of every run the trapped model's TCM, registers, accumulators,
 address registers, MODE, FLAGS and commit count must equal those of a second
