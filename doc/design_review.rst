@@ -80,7 +80,7 @@ test does not exist yet says so.
      - High
      - A resumed binary32 MAC re-reads its scalar from v3[2] after its own group 0 overwrote it
      - The element operand is saved in the trap record once read and used again on resume
-     - ``unit-trap`` (saved operand in the record and kept through a second trap of the same instruction). The case in the test plan waits for nvp_fma; ``trap_2_1`` (Q31 VMACS and VMAC with SRC 2 reading v3[2] and writing v3, under an interrupt at every cycle of a 70-cycle sweep; TRAP_SCALAR and SCALAR_VALID are checked at every trap). A MAC is cleared at dispatch, so an interrupt can stop it only before it issues. The binary32 form is a planned case. ``trap_2_1`` passes.
+     - ``unit-trap`` (saved operand in the record and kept through a second trap of the same instruction). ``trap_2_1`` (Q31 VMACS and VMAC with SRC 2 reading v3[2] and writing v3, under an interrupt at every cycle of a 70-cycle sweep; TRAP_SCALAR and SCALAR_VALID are checked at every trap). A MAC is cleared at dispatch, so an interrupt can stop it only before it issues. ``trap_2_1_binary32`` is the binary32 form: two VFMAs with SRC 2 reading v3[2] and writing v3 overflow at elements 21 and 45 with TRAP_OVF set, so each resumes twice after its own lanes overwrote v3[2], alone and under the same sweep. ``trap_2_1`` passes. ``trap_2_1_binary32`` passes as well.
    * - 2-2
      - High
      - With VL 8, a horizon instruction that has issued all its groups gives an interrupt no trap point, so it waits for the loop to end

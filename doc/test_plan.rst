@@ -173,10 +173,11 @@ Rotator, permute and FFT tests
 ------------------------------
 
 The rotator and permute parts of the model were written from the rotator
-arithmetic and the permute table of the specification. nvp_cordic is in the
-RTL, and ``rotator_modes``, ``polar_db`` and ``polar-accuracy`` pass on it.
-The cases with permute instructions stop at the first of them until nvp_perm
-is merged, and are listed as known failures.
+arithmetic and the permute table of the specification. nvp_cordic and
+nvp_perm are in the RTL. ``rotator_modes``, ``polar_db``, ``polar-accuracy``,
+``permute_functions``, every FFT case and ``fft-accuracy`` pass on them.
+``permute_q15_reductions`` and the ``random_vector`` cases fail on the Q15
+reduction rule described below.
 
 ======================= ========================================================
 Test                    What it covers
