@@ -55,8 +55,10 @@ nvp_cmdq decodes each command into the package's ``nvp_uop_t`` and queues it.
 nvp_loop takes it, applies its effect on loops, address registers and modes to
 the run-ahead copies, and hands it on as an ``nvp_dispatch_t`` that carries the
 modes and the address register value it needs. nvp_issue gives it a tag (its
-window slot plus a phase bit, so two live tags can be ordered by age) and tells
-nvp_trap whether it can trap.
+window slot plus two phase bits) and tells nvp_trap whether it can trap. One
+phase bit would order two live tags, but a squash at the window tail must also
+be ordered against the oldest entry, which is 16 tags behind it when the window
+is full.
 
 Each unit then works through the instruction's groups in order. For every group
 nvp_issue checks the scoreboard and asks nvp_vrf for the operands. Once all of

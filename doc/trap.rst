@@ -188,7 +188,8 @@ cycle after reset.
 ``make unit-trap_top`` is the smoke test above, followed by an interrupt and a
 halt in a loop of copies, a load faulting in the last pass of a loop with the
 next outermost loop waiting behind it, an interrupt behind four 64-word stores
-to one bank, and an abort of a long loop, with the records and the final TCM
+to one bank, an interrupt while the issue window holds a slow load and 15 adds
+that have all committed, and an abort of a long loop, with the records and the final TCM
 checked against hand-worked values. With the LSU's issue credits switched off,
 the slow-store case makes ``EntryBounded`` fire, which was tried once by hand.
 

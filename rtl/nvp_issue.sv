@@ -114,8 +114,8 @@ module nvp_issue
   group_t [Clears-1:0] clear_group;
   logic [Regs-1:0][Groups-1:0] ready;
 
-  assign occupancy = tail_q - head_q;
-  assign committed_count = commit_q - head_q;
+  assign occupancy = (SlotW + 1)'(tail_q - head_q);
+  assign committed_count = (SlotW + 1)'(commit_q - head_q);
   assign busy_o = occupancy != '0;
 
   for (genvar j = 0; j < Slots; j++) begin : g_slot_state

@@ -24,7 +24,7 @@ package nvp_pkg;
   localparam int unsigned NVP_ELEM_W = $clog2(NVP_ELEMS);
   localparam int unsigned NVP_VL_W = NVP_ELEM_W + 1;
   localparam int unsigned NVP_SLOT_W = $clog2(NVP_WINDOW);
-  localparam int unsigned NVP_TAG_W = NVP_SLOT_W + 1;
+  localparam int unsigned NVP_TAG_W = NVP_SLOT_W + 2;
   localparam int unsigned NVP_AREG_W = $clog2(NVP_AREGS);
   localparam int unsigned NVP_ACC_IDX_W = $clog2(NVP_ACCS);
   localparam int unsigned NVP_LOOPBUF_W = $clog2(NVP_LOOPBUF_DEPTH);

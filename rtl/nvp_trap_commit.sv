@@ -48,7 +48,7 @@ module nvp_trap_commit
   logic commit;
   logic [Groups-1:0] dispatch_mask;
 
-  assign occupancy = tail_q - head_q;
+  assign occupancy = (SlotW + 1)'(tail_q - head_q);
   assign head_slot = head_q[SlotW-1:0];
   assign busy_o = occupancy != '0;
   assign head_o = head_q;
@@ -103,7 +103,7 @@ module nvp_trap_commit
   for (genvar p = 0; p < NVP_CPORTS; p++) begin : g_clear_live
     nvp_tag_t clear_age;
     assign clear_age = clear_i[p].tag - head_q;
-    assign clear_live[p] = {1'b0, clear_age} < {1'b0, occupancy};
+    assign clear_live[p] = clear_age < nvp_tag_t'(occupancy);
   end
 
   always_comb begin
@@ -149,7 +149,7 @@ module nvp_trap_commit
                 clear_i[p].valid && clear_live[p] |->
         !cleared_q[clear_i[p].tag[SlotW-1:0]][clear_i[p].group[GroupW-1:0]])
   end
-  `NVP_ASSERT(SquashInWindow, squash_i.valid |-> {1'b0, squash_i.tag - head_q} <= {1'b0, occupancy})
+  `NVP_ASSERT(SquashInWindow, squash_i.valid |-> nvp_tag_t'(squash_i.tag - head_q) <= nvp_tag_t'(occupancy))
   `NVP_ASSERT(NoDispatchOnSquash, squash_i.valid |-> !dispatched_i.valid)
 
   `NVP_ASSERT(ClearPortsDiffer, clear_i[0].valid && clear_i[1].valid |-> !same_clear)

@@ -239,12 +239,23 @@ module tb_trap_top;
     send(encode(5, 1, 0, vs1, ar, 0, 0, 1), stride);
   endtask
 
+  task automatic vld_strided(int vd, int ar, int stride);
+    send(encode(5, 0, vd, 0, ar, 0, 0, 1), stride);
+  endtask
+
   task automatic nop();
     send(encode(0, 0));
   endtask
 
   task automatic vst(int vs1, int ar, int step = 0);
     send(encode(5, 1, 0, vs1, ar, step != 0), 0, step);
+  endtask
+
+  task automatic vadd(int vd, int vs1, int vs2);
+    logic [63:0] word;
+    word = encode(1, 8, vd, vs1);
+    word[45:41] = 5'(vs2);
+    send(word);
   endtask
 
   task automatic ret(logic [31:0] value);
@@ -503,6 +514,50 @@ module tb_trap_top;
     end
   endtask
 
+  // Scenario 7: an interrupt while the issue window holds a slow strided load
+  // and 15 adds waiting for it, all committed. The trap point is the window
+  // tail, 16 tags ahead of the load, which must still be ordered as older.
+  task automatic interrupt_full_window();
+    logic [31:0] data;
+    bit full;
+    for (int i = 0; i < 64 * 20; i++) tcm_write(32'hA000 / 4 + i, 0);
+    seta(0, 32'h1000);
+    vld(1, 0);
+    seta(4, 32'h6000);
+    vld_strided(2, 4, 64);
+    fork
+      for (int k = 0; k < 20; k++) vadd(3 + k, 1, 2);
+      begin
+        full = 1'b0;
+        for (int k = 0; k < 400 && !full; k++) begin
+          @(negedge clk);
+          full = u_dut.u_issue.occupancy == 5'(NVP_WINDOW) &&
+                 u_dut.u_trap.u_commit.occupancy == '0;
+        end
+        if (!full) fail("issue window never full with the commit window empty");
+        irq_req = 1'b1;
+      end
+    join
+    wait_status(StatusTrapped, StatusTrapped, "interrupt with a full window");
+    apb_read(RegTrapCause, data);
+    if (data[2:0] != 3'd4) fail($sformatf("full window interrupt cause %0d", data[2:0]));
+    irq_req = 1'b0;
+    wait_status(StatusQuiescent, StatusQuiescent, "quiescent with a full window");
+    apb_write(RegIrqStatus, 32'hF);
+    apb_write(RegCtrl, 32'h2);
+    seta(1, 32'hA000);
+    for (int k = 0; k < 20; k++) vst(3 + k, 1, 256);
+    ret(32'h44);
+    expect_result(32'h44);
+    wait_status(StatusIdle, StatusIdle, "idle after the adds");
+    // scenario 6 left 100 + i in every word of the strided load
+    for (int i = 0; i < 64 * 20; i++) begin
+      if (tcm_read(32'hA000 / 4 + i) !== 2 * (100 + i % 64)) begin
+        fail($sformatf("sum %0d word %0d: %h", i / 64, i % 64, tcm_read(32'hA000 / 4 + i)));
+      end
+    end
+  endtask
+
   // Scenario 4: abort a long loop, then run a new command
   task automatic abort_loop();
     logic [31:0] data;
@@ -558,6 +613,8 @@ module tb_trap_top;
     $display("fault in the last pass: %0d errors", errors);
     interrupt_behind_slow_stores();
     $display("interrupt behind slow stores: %0d errors", errors);
+    interrupt_full_window();
+    $display("interrupt with a full window: %0d errors", errors);
     abort_loop();
     $display("abort: %0d errors", errors);
 

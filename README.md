@@ -138,10 +138,8 @@ not built yet.
   into the buffer, and one after a squash.
 - A load that may overlap a waiting indexed store is held on a word-range
   compare, which can hold loads that do not overlap.
-- Five top-level trap cases fail on the design (``dv/known_failures.txt``):
-  design assertion SquashKeepsAcRs fires in interrupt entries, QUIESCENT
-  never rises after one interrupt trap, and after an ABORT the unit runs a
-  command of the aborted program.
+- The top-level case trap_abort fails, with its reason in
+  ``dv/known_failures.txt``.
   The trap cases time entry for interrupts and halts only, since the detection
   cycle of a fault is not visible at the ports, and they see the design's
   accumulators only through readouts, which leave bits 0 to 14 of each entry
