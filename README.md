@@ -140,7 +140,6 @@ not built yet.
   compare, which can hold loads that do not overlap.
 - The top-level case trap_abort fails, with its reason in
   ``dv/known_failures.txt``.
-  The trap cases time entry for interrupts and halts only, since the detection
-  cycle of a fault is not visible at the ports, and they see the design's
-  accumulators only through readouts, which leave bits 0 to 14 of each entry
-  unchecked.
+  The trap cases time a fault entry from the rise of the trap controller's
+  ``freeze_o``, an internal signal, and they see the design's accumulators
+  only through readouts, which leave bits 0 to 14 of each entry unchecked.
