@@ -559,6 +559,14 @@ void TopBench::load(const nvp::Program& program, const Traffic& traffic, bool me
 
 // More commands for the same model, after an abort. Totals come from a copy of the model.
 void TopBench::append(const nvp::Program& program) {
+  // IRQ_EN goes in before any command of the new program is offered, as in load(). With the
+  // old send index left in place, the APB write offered a command from the middle of the new
+  // program.
+  commands_.clear();
+  next_command_ = 0;
+  command_offered_ = false;
+  apb_write(kRegIrqEn, 0x3);
+
   program_name_ = program.name;
   commands_ = program.commands;
   result_counts_ = nvp::result_counts(commands_);
@@ -576,7 +584,6 @@ void TopBench::append(const nvp::Program& program) {
   expect_trap_end_ = scratch->trapped();
   check_result_rule();
 
-  apb_write(kRegIrqEn, 0x3);
   next_command_ = 0;
   command_offered_ = false;
   results_outstanding_ = 0;
