@@ -171,7 +171,8 @@ void Generator::mode_change(std::vector<Command>& out) {
 
 // Trap enables on around instructions that cannot raise overflow or invalid, then off again,
 // so the enables change with binary32 work in flight and nothing traps. With traps drawn, most
-// windows hold binary32 instructions that can trap.
+// windows hold binary32 instructions that can trap. VQCVTF is drawn more often there, because a
+// register element at or above 1.0 in magnitude raises invalid.
 void Generator::trap_window(std::vector<Command>& out) {
   static const uint32_t quiet[] = {kVfabs, kVfneg, kVfcvtq};
   out.push_back(setmode(mode_bits(below(4), chance(50), below(4), chance(30), chance(70),
@@ -182,6 +183,8 @@ void Generator::trap_window(std::vector<Command>& out) {
       mac_instruction(out);
     } else if (pick == 1) {
       memory_instruction(out, false);
+    } else if (mode_ == RandomMode::kMixedTraps && chance(30)) {
+      out.push_back(vfp(kVqcvtf, below(kIndexRegs), below(kRegs), 0, 0, kSrcVector));
     } else if (mode_ == RandomMode::kMixedTraps && chance(60)) {
       binary32_instruction(out);
     } else {

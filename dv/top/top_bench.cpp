@@ -574,7 +574,13 @@ void TopBench::append(const nvp::Program& program) {
   reference_.reset();
   plan_ = HostPlan{};
 
+  // The totals come from a run without regions or watchpoints, as in load(), because the
+  // handler removes every region fault and resumes past every watchpoint
   std::unique_ptr<nvp::Model> scratch = model_->clone();
+  for (int index = 0; index < nvp::kRegions; index++) scratch->set_region(index, nvp::Region{});
+  for (int index = 0; index < nvp::kWatchpoints; index++) {
+    scratch->set_watchpoint(index, nvp::Watchpoint{});
+  }
   const uint64_t more = commit_through_binary32(*scratch);
   uint32_t value = 0;
   uint64_t results = 0;

@@ -394,8 +394,10 @@ bool TopBench::handle_trap() {
   }
 
   const bool fixable = cause != nvp::kCauseProtection || detail == nvp::kFaultRegion;
-  const bool abort_here = plan_.abort_at_trap >= 0 &&
-                          stats_.total() == static_cast<uint64_t>(plan_.abort_at_trap);
+  // The trap count runs over the whole case, so the plan's trap number counts from load()
+  const bool abort_here =
+      plan_.abort_at_trap >= 0 &&
+      stats_.total() - traps_at_load_ == static_cast<uint64_t>(plan_.abort_at_trap);
   if (!fixable || abort_here) {
     if (!fixable && !expect_trap_end_) {
       fail("fault detail " + std::to_string(detail) + " that the host cannot remove");
