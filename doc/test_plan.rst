@@ -345,9 +345,9 @@ trap_2_1_binary32       Row 2-1 with a binary32 VFMA whose element operand v3[2]
                         overwrote v3[2], alone and under an interrupt at every
                         cycle of a sweep
 trap_mixed_1, _2        Mixed-format random programs whose trap-enable windows
-                        hold binary32 instructions on special operands, so that
-                        overflow and invalid trap among the other causes of
-                        trap_random
+                        hold binary32 instructions on special operands and
+                        VQCVTF of register elements, so that overflow and
+                        invalid trap among the other causes of trap_random
 trap_abort              ABORT at three cycles of a running program and at the
                         first and fourth trap, each followed by a program that
                         must run normally from the committed An and MODE

@@ -102,9 +102,9 @@ read_slang) are taken from the machine.
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
-| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, as the harness does not read the counters yet) |
+| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,133 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, as the harness does not read the counters yet) |
 | AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
-| Unit, top-level and model tests | 92 passed, 12 known failures | all pass | `make test` |
+| Unit, top-level and model tests | 99 passed, 5 known failures | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05), before trap taking was built; the 9 in files that trap taking changed were run again one by one and killed | every mutant killed, at most two waived | `make mutants` |
 
 ## Known issues
@@ -132,14 +132,9 @@ not built yet.
   into the buffer, and one after a squash.
 - A load that may overlap a waiting indexed store is held on a word-range
   compare, which can hold loads that do not overlap.
-- Seven top-level trap cases fail on the design (``dv/known_failures.txt``):
-  design assertion SquashKeepsAcRs (nvp_mac) fires in interrupt entries of
-  three random cases, SquashSparesWrite (nvp_fma) in interrupt entries of
-  both mixed-format trap cases, QUIESCENT never rises after one interrupt
-  trap, and after an ABORT the unit runs a command of the aborted program.
 - nvp_perm takes VREDMAX and VREDMIN in Q15 format over each half, where the
   specification takes them over whole elements, so ``permute_q15_reductions``
   and the four ``random_vector`` cases fail.
-  The trap cases time a fault entry from the rise of the trap controller's
+- The trap cases time a fault entry from the rise of the trap controller's
   ``freeze_o``, an internal signal, and they see the design's accumulators
   only through readouts, which leave bits 0 to 14 of each entry unchecked.
