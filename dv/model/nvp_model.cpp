@@ -528,7 +528,6 @@ PassEnd Model::Impl::run(const Fields& f, const Command& command, const Pass& pa
     default:
       break;
   }
-  if (UnitRunner runner = unit_runner(f.unit)) return runner(*this, f, command, pass);
   std::fprintf(stderr,
                "nvp model: unit %u function %u is not modelled, instruction 0x%016llx\n", f.unit,
                f.func, static_cast<unsigned long long>(command.instr));

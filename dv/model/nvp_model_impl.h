@@ -48,13 +48,6 @@ struct PassEnd {
   uint32_t scalar = 0;
 };
 
-using UnitRunner = PassEnd (*)(Model::Impl& model, const Fields& f, const Command& command,
-                               const Pass& pass);
-
-// Units 2 to 4 are modelled in files of their own, each registering its runner
-void register_unit(uint32_t unit, UnitRunner runner);
-UnitRunner unit_runner(uint32_t unit);
-
 struct Model::Impl {
   struct Entry {
     Command command;

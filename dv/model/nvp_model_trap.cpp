@@ -1,6 +1,5 @@
 // Reference model: protection, watchpoints, trap records, resume and ABORT
 #include <algorithm>
-#include <array>
 #include <cstdio>
 #include <string>
 
@@ -14,20 +13,10 @@ namespace {
 constexpr uint32_t kUnitCtrl = 0;
 constexpr uint32_t kUnitBinary32 = 2;
 constexpr uint32_t kUnitLsu = 5;
-constexpr uint32_t kUnits = 8;
 constexpr uint32_t kTcmBytes = 4 * kTcmWords;
 constexpr uint32_t kModeTrapEnables = 3u << 13;
 
-std::array<UnitRunner, kUnits>& runners() {
-  static std::array<UnitRunner, kUnits> table{};
-  return table;
-}
-
 }  // namespace
-
-void register_unit(uint32_t unit, UnitRunner runner) { runners()[unit % kUnits] = runner; }
-
-UnitRunner unit_runner(uint32_t unit) { return runners()[unit % kUnits]; }
 
 // Fault detail of one element, in the order alignment, range, region, circular bound
 uint32_t Model::Impl::check_protection(uint32_t address, bool store, bool circular_ok) const {
