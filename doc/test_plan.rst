@@ -348,6 +348,13 @@ trap_mixed_1, _2        Mixed-format random programs whose trap-enable windows
                         hold binary32 instructions on special operands and
                         VQCVTF of register elements, so that overflow and
                         invalid trap among the other causes of trap_random
+trap_fp_overflow_group  An enabled overflow at element 16, the first lane of
+                        group 2, alone and under an interrupt at every cycle
+                        around it, half of them held through the resume. The
+                        overflow must trap exactly once in every run
+trap_fp_full_horizon    VL 8 and a loop of 200 passes over four independent
+                        VFMAs with both trap enables, under interrupts every 5
+                        to 60 cycles, each taken within 32 cycles
 trap_abort              ABORT at three cycles of a running program and at the
                         first and fourth trap, each followed by a program that
                         must run normally from the committed An and MODE
@@ -385,15 +392,6 @@ test of its part includes it.
 
    * - Case
      - Test
-   * - Interrupt with a fully issued horizon
-     - VL 8 and a long loop of independent binary32 FMAs with traps enabled.
-       An interrupt must be taken within 32 cycles of the request. The load
-       and store form of this case is ``trap_2_2``.
-   * - Overflow and interrupt at one element
-     - An enabled overflow at element 16 with an interrupt before group 2
-       issues, in both orders. The overflow must trap exactly once. The
-       watchpoint form of this case is ``trap_2_3``, and ``fp_trap_overflow``
-       sweeps interrupts around an overflow at element 13.
    * - Chained reduction
      - A VREDSUM chained behind a load that faults in its last group. The MAC
        form of this case is ``trap_chained_consumer``.

@@ -369,6 +369,46 @@ Program review_2_1_binary32() {
   return p;
 }
 
+// An enabled overflow at element 16, the first lane of group 2, so that an interrupt can meet
+// it at that element in either order
+Program overflow_at_group() {
+  Program p;
+  p.name = "trap_fp_overflow_group";
+  for (uint32_t elem = 0; elem < kElems; ++elem) {
+    p.vreg_init.push_back({1, elem, elem == 16 ? 0x7F400000u : 0x3FC00000u});
+    p.vreg_init.push_back({2, elem, 0x40000000u});
+  }
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(setmode(mode_bits(kHalfEven, true, kFloatNearest, false, true, false)));
+  c.push_back(seta(1, 0x6000));
+  c.push_back(vfp(kVfmul, 4, 1, 2, 0));
+  c.push_back(vst(4, 1));
+  return p;
+}
+
+// VL 8 and a long loop of independent binary32 FMAs with both trap enables, so the horizon is
+// usually an FMA whose only group has issued
+Program binary32_full_horizon() {
+  Program p;
+  p.name = "trap_fp_full_horizon";
+  std::mt19937 random(89);
+  for (uint32_t reg = 1; reg <= 3; ++reg) {
+    for (uint32_t elem = 0; elem < kElems; ++elem) {
+      p.vreg_init.push_back({reg, elem, 0x3F800000u | (static_cast<uint32_t>(random()) >> 9)});
+    }
+  }
+  auto& c = p.commands;
+  c.push_back(setvl(8));
+  c.push_back(setmode(mode_bits(kHalfEven, true, kFloatNearest, false, true, true)));
+  c.push_back(loop(200, 4));
+  for (uint32_t vd = 4; vd < 8; ++vd) c.push_back(vfp(kVfma, vd, 1, 2, 3));
+  c.push_back(setmode(mode_bits(kHalfEven, true)));
+  c.push_back(seta(1, 0x6000));
+  for (uint32_t vd = 4; vd < 8; ++vd) c.push_back(vst(vd, 1, kUnitStride, false, true, 32));
+  return p;
+}
+
 // 2-2: VL 8, so every load and store is one group that issues whole
 Program review_2_2() {
   Program p;
@@ -543,6 +583,25 @@ std::vector<Step> binary32_trap_steps(const Program& program) {
   return steps;
 }
 
+// The overflow at element 16 alone, then an interrupt at every cycle around it, half of them
+// held through the resume
+std::vector<Step> overflow_at_group_steps() {
+  std::vector<Step> steps;
+  steps.push_back(Step{overflow_at_group(), HostPlan{}, Traffic{}});
+  HostPlan held;
+  held.hold_request_percent = 50;
+  sweep(steps, overflow_at_group(), held, 10, 50, 1);
+  return steps;
+}
+
+// Dense interrupts over the FMA loop, each entry within the limit
+std::vector<Step> full_horizon_steps(uint32_t seed) {
+  std::mt19937 random(seed);
+  Step step{binary32_full_horizon(), HostPlan{}, Traffic{}};
+  step.plan.interrupts = request_cycles(random, 30, 6000, 5, 60);
+  return {step};
+}
+
 // Every step must take the binary32 trap of its program
 bool run_binary32_steps(TopBench& bench, const Options& options, const std::vector<Step>& steps,
                         uint64_t traps_per_step) {
@@ -714,6 +773,12 @@ void add_trap_cases(std::map<std::string, Case>& all) {
       return run_steps(bench, options, make(options.seed + 90));
     };
   }
+  all["trap_fp_overflow_group"] = [](TopBench& bench, const Options& options) {
+    return run_binary32_steps(bench, options, overflow_at_group_steps(), 1);
+  };
+  all["trap_fp_full_horizon"] = [](TopBench& bench, const Options& options) {
+    return run_steps(bench, options, full_horizon_steps(options.seed + 91));
+  };
   all["trap_2_1_binary32"] = [](TopBench& bench, const Options& options) {
     return run_binary32_steps(bench, options, review_2_1_binary32_steps(), 4);
   };
