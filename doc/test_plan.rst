@@ -383,8 +383,7 @@ resumes its own binary32 traps in the same way.
 Planned cases
 -------------
 
-These cases are not written yet. Each is written down here so that the first
-test of its part includes it.
+This case is not written yet.
 
 .. list-table::
    :header-rows: 1
