@@ -59,7 +59,7 @@ void test_programs(const std::string& folder) {
     Model model;
     const Program program = fft_q31(data);
     run_program(model, program);
-    check(!model.stopped(), data.name + " runs");
+    check(!model.trapped(), data.name + " runs");
     check_eq(model.commits(), program.commands.size(), data.name + " commits");
     check_eq(model.error_bits(), 0, data.name + " has no rejection");
     write_fft_files(folder, data, [&model](uint32_t word) { return model.tcm(word); });
@@ -68,7 +68,7 @@ void test_programs(const std::string& folder) {
   for (const Program& program : {rotator_modes(), rotator_small_vectors(), permute_functions()}) {
     Model model;
     run_program(model, program);
-    check(!model.stopped(), program.name + " runs");
+    check(!model.trapped(), program.name + " runs");
     check_eq(model.commits(), program.commands.size(), program.name + " commits");
     check_eq(model.error_bits(), 0, program.name + " has no rejection");
   }
@@ -76,7 +76,7 @@ void test_programs(const std::string& folder) {
   const PolarData data = polar_data(1);
   Model model;
   run_program(model, polar_db(data));
-  check(!model.stopped(), "polar_db runs");
+  check(!model.trapped(), "polar_db runs");
   check_eq(model.error_bits(), 0, "polar_db has no rejection");
   write_polar_file(folder, data, [&model](uint32_t word) { return model.tcm(word); });
 }
@@ -97,7 +97,7 @@ void test_random_vector() {
     Model model;
     run_program(model, first);
     const std::string at = "random vector seed " + std::to_string(seed);
-    check(!model.stopped(), at + " stays legal");
+    check(!model.trapped(), at + " stays legal");
     check_eq(model.error_bits(), 0, at + " has no rejection");
   }
 }

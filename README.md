@@ -34,6 +34,7 @@ Documents:
 - `doc/interface.rst`: ports, register map, instruction set, traps and limits
 - `doc/architecture.rst`: how the units fit together
 - `doc/design_review.rst`: faults found in the plan, their fixes and tests
+- `doc/tcm.rst`: the TCM banks, the AXI slot and the AXI slave
 - `sw/nvp_regs.h`: register header for host software
 
 ## Repository layout
@@ -79,14 +80,20 @@ read_slang) are taken from the machine.
   group grain, age-ordered register file arbiters (nvp_issue, nvp_vrf).
 - Commit horizon and in-order commit, with every architectural write held
   behind the horizon (nvp_trap, commit side).
+- Precise traps on protection faults and watchpoints, host interrupts,
+  debug halt, resume with the saved element, taken flags and element operand,
+  and ABORT, with the squash at the trap point in every built unit (nvp_trap,
+  see `doc/trap.rst`).
 - Q31 and Q15-pair multiply-accumulate with 80-bit accumulators, fixed-point
   arithmetic, all four rounding modes and saturation (nvp_mac).
 - Unit-stride, strided, circular and indexed loads and stores with whole-group
   checks, per-bank queues, store buffer and the 16-bank TCM with its AXI slot
   (nvp_lsu, nvp_tcm).
-- Slides with fill from a second vector, Q31 and Q15 reductions, complex
-  interleave, butterfly exchange at distances 1 to 32, moves, splat, element
-  insert and VMVS to the result port (nvp_perm).
+- The AXI4 slave: INCR, WRAP and FIXED bursts of up to 256 beats, narrow
+  transfers with strobes, a read and a write burst in progress together, one
+  beat per cycle through 64-byte buffers in the AXI slot (nvp_tcm_axi).
+- Utilization counters for cycles, groups per unit and format, and dispatch
+  stalls by cause, with clear and freeze (nvp_count).
 - A Q31 FIR with 256 taps on 64-sample blocks across 64 channels, bit-exact
   to the reference model.
 
@@ -95,23 +102,20 @@ read_slang) are taken from the machine.
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
-| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,197 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, because the utilization counters are not built) |
-| Unit, top-level and model tests | 74 passed, 0 failed, 2 known failures (fp_trap_overflow and fp_trap_invalid, trap taking) | all pass | `make test` |
-| Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
+| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,133 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, as the harness does not read the counters yet) |
+| AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
+| Unit, top-level and model tests | 99 passed, 5 known failures | all pass | `make test` |
+| Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05), before trap taking was built; the 9 in files that trap taking changed were run again one by one and killed | every mutant killed, at most two waived | `make mutants` |
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed, or a feature that is
 not built yet.
 
-- Trap taking, resume, host interrupts (``irq_req_i`` is ignored), debug halt
-  and ABORT are not built. A protection fault or watchpoint hit stops the unit
-  at the faulting load or store instead of trapping. The top-level cases
-  fp_trap_overflow and fp_trap_invalid fail, because the lanes below the trap
-  element in its group are never written.
-- The AXI4 slave is not built. Its ready and valid outputs are held low, and
-  the testbench loads and reads the TCM through the RAM models.
-- The utilization counters are not built and read as 0.
+- The top-level harness does not drive the AXI4 slave yet. It loads and reads
+  the TCM through the RAM models, so the slave is tested by `unit-tcm` only.
+- The binary32, rotator and permute counters (COUNT3 to COUNT5) stay at 0
+  until those units are built.
 - Mutant M05 (a loop bound in the scoreboard read one bit past the end of
   its input) survives and is waived. The extra read is X, so the mutant cannot
   change anything in simulation. It has not been proved equivalent with eqy.
@@ -128,7 +132,9 @@ not built yet.
   into the buffer, and one after a squash.
 - A load that may overlap a waiting indexed store is held on a word-range
   compare, which can hold loads that do not overlap.
-- The top-level harness does not check commit tags, checks only the ERROR bit
-  of IRQ_STATUS, and sends a result-producing command past the slot count once
-  the result port has been idle for 256 cycles, because it counts results in
-  loop bodies from the program's loop structure.
+- nvp_perm takes VREDMAX and VREDMIN in Q15 format over each half, where the
+  specification takes them over whole elements, so ``permute_q15_reductions``
+  and the four ``random_vector`` cases fail.
+- The trap cases time a fault entry from the rise of the trap controller's
+  ``freeze_o``, an internal signal, and they see the design's accumulators
+  only through readouts, which leave bits 0 to 14 of each entry unchecked.
