@@ -104,7 +104,7 @@ read_slang) are taken from the machine.
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
 | Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,133 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, as the harness does not read the counters yet) |
 | AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
-| Unit, top-level and model tests | 99 passed, 5 known failures | all pass | `make test` |
+| Unit, top-level and model tests | 101 passed, 5 known failures | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05), before trap taking was built; the 9 in files that trap taking changed were run again one by one and killed | every mutant killed, at most two waived | `make mutants` |
 
 ## Known issues
