@@ -303,6 +303,11 @@ Traps                60 instructions with traps enabled, each between an older
                      groups, checks that only the kept lanes write, and
                      resumes at the fault with the element suppressed, until
                      the instruction completes
+Tail squash          Four plain 64-element instructions held in WR by a
+                     withheld grant, then an interrupt squash at the tag a
+                     whole window (16) ahead, with the grant coming back in
+                     the squash cycle. Every write must still land. With a
+                     tag one bit narrower this fails on ``SquashSparesWrite``
 ==================== ===========================================================
 
 Every granted write is compared with the expected tag, register, group, mask
@@ -311,7 +316,8 @@ the written lanes, and ``done_o`` with the instruction order. Grants are
 withheld at random in stretches, and operands arrive with gaps. The run fails
 when a function, rounding mode and FTZ combination is never run, when there
 are no grant waits, horizon waits, squashed writes or resumes, when no squash
-meets a full skid register and a full pipeline, when fewer than one million
+meets a full skid register and a full pipeline, when fewer than four tail
+squashes meet a grant, when fewer than one million
 elements are checked, or when the shortest write latency differs from the
 seven and nine cycles given above.
 

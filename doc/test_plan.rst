@@ -33,7 +33,8 @@ unit-fma            Every binary32 function under every rounding mode with and
                     without flush-to-zero against SoftFloat: special values,
                     over a million random elements, write-grant and horizon
                     stalls, full rate with traps enabled, fault clears,
-                    squash, resume suppression and reset in mid-traffic
+                    squash, a squash a whole window ahead of a waiting
+                    write, resume suppression and reset in mid-traffic
 unit-perm           Every permute function at VL 64 and at small and odd VL,
                     every butterfly distance, slide amounts up to and past VL,
                     Q15 and Q31 reductions with saturation and wrap, VMVS

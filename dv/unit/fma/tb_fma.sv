@@ -214,6 +214,7 @@ module tb_fma;
   int unsigned hit_resume;
   int unsigned hit_squash_skid;
   int unsigned hit_squash_full;
+  int unsigned hit_squash_tail;
   bit          measure_stalls;
   int unsigned accept_cycle[int unsigned];
   bit          accept_trapping[int unsigned];
@@ -554,6 +555,44 @@ module tb_fma;
     end
   end
 
+  // An interrupt squash at the tail of a full window, while the oldest
+  // instruction still waits in WR. The tail tag is a whole window ahead of
+  // that instruction, and none of its writes may be lost, including the one
+  // granted in the squash cycle.
+  task automatic squash_at_full_tail(instr_t instr);
+    logic [4:0] vd;
+    nvp_tag_t tag;
+    nvp_squash_t tail;
+    int unsigned guard;
+    vd = 5'(below(32));
+    tag = next_tag++;
+    gnt_pct = 0;
+    expect_instr(instr, tag, vd, 0, 1'b0, -1);
+    announce(tag, (instr.vl + 7) / 8, 1'b0);
+    offer_instr(instr, make_disp(instr, vd, 1'b0, -1), tag, 0);
+    guard = 0;
+    while (!(&dut.wr_valid_q)) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 100) $fatal(1, "WR never filled for the tail squash");
+    end
+
+    // grant from the next cycle on, squash in that cycle
+    gnt_pct = 100;
+    @(negedge clk);
+    tail = '0;
+    tail.valid = 1'b1;
+    tail.tag = tag + nvp_tag_t'(NVP_WINDOW);
+    tail.group = '0;
+    tail.keep = '0;
+    squash = tail;
+    #1;
+    if (wr_gnt && wrreq.tag == tag) hit_squash_tail++;
+    @(negedge clk);
+    squash = '0;
+    drain();
+  endtask
+
   // One trap-phase record: an older copy without traps, the trapping
   // instruction and a younger copy, then resumes until the instruction ends.
   task automatic run_trapping(instr_t instr);
@@ -714,6 +753,15 @@ module tb_fma;
       fail("work left at the end");
     end
 
+    // squash at a full window's tail
+    hit_squash_tail = 0;
+    for (int unsigned index = 0; index < trap_start && hit_squash_tail < 4; index++) begin
+      if (instrs[index].vl == 64) squash_at_full_tail(instrs[index]);
+    end
+    if (hit_squash_tail < 4) fail($sformatf("%0d writes granted in a tail squash cycle",
+                                            hit_squash_tail));
+    gnt_pct = 70;
+
     // every function under every rounding mode, with and without flush-to-zero
     for (int unsigned func = 0; func < 15; func++) begin
       for (int unsigned frm = 0; frm < 4; frm++) begin
@@ -729,9 +777,9 @@ module tb_fma;
                      hit_grant_wait, hit_horizon_wait, hit_squash_drop, hit_resume,
                      hit_squash_skid, hit_squash_full));
     end
-    $display("%0d writes, %0d elements checked in %0d cycles; %0d grant waits, %0d horizon waits, %0d squashed writes, %0d resumes, %0d trapping groups at full rate",
+    $display("%0d writes, %0d elements checked in %0d cycles; %0d grant waits, %0d horizon waits, %0d squashed writes, %0d resumes, %0d trapping groups at full rate, %0d grants in a tail squash",
              writes_checked, elements_checked, cycle, hit_grant_wait, hit_horizon_wait,
-             hit_squash_drop, hit_resume, full_rate_groups);
+             hit_squash_drop, hit_resume, full_rate_groups, hit_squash_tail);
     // the write latency given in the specification
     if (latency_plain != 7 || latency_trapping != 9) begin
       fail($sformatf("shortest write latency %0d, with traps %0d", latency_plain,
