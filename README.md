@@ -132,11 +132,10 @@ not built yet.
   into the buffer, and one after a squash.
 - A load that may overlap a waiting indexed store is held on a word-range
   compare, which can hold loads that do not overlap.
-- Seven top-level trap cases fail on the design (``dv/known_failures.txt``):
-  design assertion SquashKeepsAcRs (nvp_mac) fires in interrupt entries of
-  three random cases, SquashSparesWrite (nvp_fma) in interrupt entries of
-  both mixed-format trap cases, QUIESCENT never rises after one interrupt
-  trap, and after an ABORT the unit runs a command of the aborted program.
+- Two top-level trap cases fail (``dv/known_failures.txt``). After an ABORT
+  the next program commits more instructions than the model expects, and
+  ``trap_mixed_2`` asks for a binary32 trap that its program never raises,
+  which is a fault of the case rather than of the design.
 - nvp_perm takes VREDMAX and VREDMIN in Q15 format over each half, where the
   specification takes them over whole elements, so ``permute_q15_reductions``
   and the four ``random_vector`` cases fail.
