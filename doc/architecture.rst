@@ -46,8 +46,10 @@ nvp_cordic   Four pipelined rotators, each serving two lanes
 nvp_perm     Slides, reductions, interleave, butterfly exchange, moves, through
              a vector-wide staging buffer
 nvp_lsu      Address generation, whole-group checks, bank queues, store buffer
-nvp_tcm      16 word-interleaved banks and the AXI slot
+nvp_tcm      16 word-interleaved banks and the AXI4 slave
 nvp_trap     Clearance, horizon and commit, trap taking, resume, halt and abort
+nvp_count    Utilization counters, counted from dispatch and from the operand
+             handshake of each unit
 ============ ===================================================================
 
 How an instruction flows

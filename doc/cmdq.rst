@@ -46,8 +46,8 @@ Decode
 
 Decode copies every field of the instruction word and both scalars into the
 uop and sets the resource flags from the operand table of each unit. FMA,
-rotator and permute functions are decoded from the package's function lists
-even though those units are not built yet. ``vector`` is set for units 1 to 5.
+rotator and permute functions are decoded from the package's function lists.
+``vector`` is set for units 1 to 5.
 
 A command that breaks a rule enters the FIFO as a NOP with ``rejected`` set.
 We clear every other field of a rejected uop, so nvp_loop cannot take a

@@ -276,8 +276,9 @@ flush-to-zero to the inputs and results itself, and maps every NaN result to
 0x7FC00000. VFMIN and VFMAX, which SoftFloat does not provide, are built from
 its quiet compare with the NaN and zero rules above. Without softfloatpy the
 script fails and so does the test. The testbench ``dv/unit/fma/tb_fma.sv``
-uses nvp_trap_commit for the horizon, and the clear port that nvp_lsu uses in
-nvp_top stands in for the trap logic.
+uses nvp_trap_commit alone for the horizon. The testbench drives the clear
+port that nvp_lsu has in nvp_top, in place of the trap logic, to clear the
+groups that a squash removed.
 
 ==================== ===========================================================
 Phase                Contents
@@ -344,9 +345,6 @@ Limitations
   split of the compound add may be needed.
 - The special result rides from UN to NM as 36 bits per lane, and the WR
   queue holds three results per lane, about 1,800 flops in all.
-- Trap taking is not built. In nvp_top a fault stops the unit at the faulting
-  group, as a protection fault does in nvp_lsu. The squash and resume
-  behaviour has been checked in the unit test only.
 - The FTZ reading of VFMIN, VFMAX, the compares, VFABS, VFNEG and VQCVTF, the
   NaN result of VFABS and VFNEG, and the signalling NaN rule of VFMIN and
   VFMAX are this unit's reading of the specification.

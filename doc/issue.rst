@@ -16,7 +16,7 @@ nvp_issue.sv             Window, dispatch, group requests, release
 nvp_issue_queue.sv       Slots of one unit in program order
 nvp_issue_scoreboard.sv  One ready bit per register and group
 nvp_trap_commit.sv       Cleared masks, horizon and commit
-nvp_trap.sv              Commit side only, trap control held at 0
+nvp_trap.sv              Commit side and trap control (see the trap document)
 ======================== ==========================================================
 
 Dispatch and release
@@ -61,10 +61,9 @@ issues. It comes from register ``VS2 + ADDR[7:6]``, group ``ADDR[5:3]``,
 lane ``ADDR[2:0]``. Rules 1 and 2 apply to that group as well: every older
 instruction must have issued the group index and its ready bit must be set. We
 also count an instruction that has not read its element yet as pending at the
-element group, so a younger writer of that group waits for the read. Today this
-never changes anything, because every instruction issues group 0 first and that
-already orders younger ones behind it. It matters once an instruction can
-start above group 0 after a resume.
+element group, so a younger writer of that group waits for the read. An
+instruction that starts at group 0 already orders younger ones behind it, so
+the rule only matters for an instruction resumed above group 0.
 
 For example, take VLD v4 with VL 64 followed by VMAC with its scalar taken from
 v4 element 21 (group 2, lane 5) and VL 8. The VMAC issues its only group once

@@ -149,8 +149,8 @@ A two-bit phase counter starts at 0 after reset and counts every cycle. Phase 0
 of every four belongs to the AXI slave on every bank, whether it is used or
 not, and ``core_gnt_o`` is low then. In the other phases ``core_gnt_o`` equals
 ``core_req_i``. A granted read returns ``core_rvalid_o`` and ``core_rdata_o``
-in the next cycle. The AXI4 slave is not built yet, so its ready and valid
-outputs are held low.
+in the next cycle. The AXI4 slave and its use of phase 0 are described in the
+TCM document.
 
 Sizes
 -----
@@ -211,5 +211,6 @@ Limitations
 - A resumed instruction spends one cycle in the address stage per group it
   skips.
 - Squashed loads in the bank queues still take their TCM cycles.
-- The unit testbench never takes a trap. Squash and resume are covered by the
-  trap smoke test at the top level only.
+- The unit testbench never takes a trap. Squash and resume are covered at the
+  top level by ``unit-trap_top`` and the trap cases (for example ``trap_r3``
+  and ``trap_r4``).

@@ -262,8 +262,9 @@ queue of four entries, and removing the full check from the push trips
 Limitations
 -----------
 
-- The unit testbench never squashes. The squash is covered by the trap
-  smoke test at the top level only.
+- The unit testbench never squashes. The squash is covered at the top level
+  by ``unit-trap_top`` and the trap cases with MACs in flight (for example
+  ``trap_chained_consumer`` and ``trap_fir``).
 - The ALU and the readout are built once for Q31 and twice for Q15 halves
   rather than shared, which costs area.
 - The M2 queue adds four entries of 125 bits to each lane, about 4,000 flops

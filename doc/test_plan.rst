@@ -6,10 +6,12 @@ specification. The top-level harness runs each program on the RTL and on the
 C++ reference model side by side, checks the committed loop, address and mode
 state at every commit, every result on the result port, and the final
 register and TCM images. The hardest units also have testbenches of their own.
-``make test`` runs all of them and closes with a count.
+``make test`` runs all of them and closes with a count. Every test listed
+below passed in the last full ``make test`` run on this tree. The case under
+"Planned cases" has not been written and was not run.
 
-Tests that run today
---------------------
+Tests
+-----
 
 =================== ============================================================
 Test                What it covers
@@ -106,6 +108,17 @@ mixed_1 to _4       Random programs that mix Q15, Q31 and binary32 with loads,
                     NaNs. Another seed runs with ``+test=mixed +seed=N``
 =================== ============================================================
 
+The directed programs are the cases from ``loops_two_levels`` to
+``store_same_word`` in TOP_TESTS of ``dv/top/top.mk``.
+
+Every top-level run also checks that each commit's tag is the next in age
+order after the previous one (the check restarts after a trap, an abort or a
+reset), every IRQ_STATUS bit with its ``irq_o`` and its write-one-to-clear at
+the end, and the result-slot rule exactly. A program that breaks the rule
+fails at load with the first command a rule-keeping host could never send.
+Loop bodies in the directed and random programs are sized so that they keep
+it.
+
 Kernels
 -------
 
@@ -174,8 +187,8 @@ Rotator, permute and FFT tests
 ------------------------------
 
 The rotator and permute parts of the model were written from the rotator
-arithmetic and the permute table of the specification. Both nvp_cordic and
-nvp_perm are in the RTL, and every case below runs bit-exact on them.
+arithmetic and the permute table of the specification. Every top-level case
+below runs bit-exact on nvp_cordic and nvp_perm.
 
 ======================= ========================================================
 Test                    What it covers
@@ -245,7 +258,7 @@ and up pair whole vectors and go through the TCM.
 The measured SNR, from ``make fft-accuracy-model`` on the model's output, is
 150.8 to 151.2 dB for four random 1,024-point blocks, 157.7 dB for the
 headroom block and 145.0 dB for 4,096 points. The design's output is
-bit-exact, so ``fft-accuracy`` gives the same figures.
+bit-exact, so ``fft-accuracy`` gives the same figure for every block it runs.
 
 Q15 extremes
 ~~~~~~~~~~~~
@@ -258,14 +271,6 @@ maximum would give 0x7FFF8000 (``permute_q15_reductions``).
 VD+1 of a two-output instruction is taken to wrap from v31 to v0, as the
 element operand register does, and the programs never use VD = 31 with two
 outputs.
-
-Every top-level run also checks that each commit's tag is the next in age
-order after the previous one (the check restarts after a trap, an abort or a
-reset), every IRQ_STATUS bit with its ``irq_o`` and its write-one-to-clear at
-the end, and the result-slot rule exactly. A program that breaks the rule
-fails at load with the first command a rule-keeping host could never send.
-Loop bodies in the directed and random programs are sized so that they keep
-it.
 
 Traps
 -----
@@ -332,9 +337,10 @@ trap_chained_consumer   A MAC and readout chained behind a load that faults at
                         element 20, alone and under interrupts
 trap_buffer_fill        Interrupts every 10 to 90 cycles while a 40-entry body
                         fills the loop buffer from a slow command stream
-trap_r1 to trap_r12     The design review rows R1, R3, R4, R5 and R12, most of
-                        them under an interrupt at every cycle or every few
-                        cycles of a sweep (see the design review for each)
+review rows             ``trap_r1``, ``trap_r3``, ``trap_r4``, ``trap_r5`` and
+                        ``trap_r12`` for the design review rows of the same
+                        name, most of them under an interrupt at every cycle or
+                        every few cycles of a sweep (see "Design review")
 trap_2_1 to _3          The design review rows 2-1, 2-2 and 2-3
 trap_2_1_binary32       Row 2-1 with a binary32 VFMA whose element operand v3[2]
                         is in its own destination. Elements 21 and 45 overflow
@@ -369,8 +375,9 @@ The request schedule stands still while the unit is trapped or halted, so that
 requests do not pile up behind a trap and hold the unit at one point.
 ``trap_random_3_piled`` and ``trap_fir_piled`` run without that pause, with
 the traffic of their base cases, because the piled-up schedule found failures
-of its own. The trap cases that fail on the current design are listed with
-their first failure in ``dv/known_failures.txt``.
+of its own. A case that fails for a known reason is listed with its first
+failure in ``dv/known_failures.txt``, and ``make test`` counts it apart. The
+list is empty on this tree.
 
 For a binary32 trap the model predicts the point as for a fault, and the host
 resumes without changing anything, so the trapping element writes its default
@@ -380,7 +387,7 @@ resumes its own binary32 traps in the same way.
 Planned cases
 -------------
 
-This case is not written yet.
+One case of the trap plan has not been written.
 
 .. list-table::
    :header-rows: 1

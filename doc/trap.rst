@@ -193,14 +193,16 @@ that have all committed, and an abort of a long loop, with the records and the f
 checked against hand-worked values. With the LSU's issue credits switched off,
 the slow-store case makes ``EntryBounded`` fire, which was tried once by hand.
 
+The top-level harness takes traps as a driver would and checks every trap
+point against the model. Those cases are listed in the test plan, section
+"Traps".
+
 Limitations
 -----------
 
 - The entry bound relies on every unit that clears at group grain clearing
   an issued group within a few cycles. The LSU does so through its issue
-  credits (see the LSU document). nvp_fma must do the same at its rounding
-  stage, or ``EntryBounded`` will fire.
+  credits (see the LSU document) and nvp_fma at its rounding stage. A new
+  unit that clears later will make ``EntryBounded`` fire.
 - Squashed loads already in the bank queues still read the TCM. The data is
   dropped, but the reads delay QUIESCENT by up to one bank queue.
-- The top-level harness and model do not take traps yet. Only the smoke test
-  runs a trap through nvp_top.
