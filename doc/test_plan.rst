@@ -234,6 +234,10 @@ polar_db                Magnitude, phase, natural log and dB of 512 complex
 random_vector_1 to _4   Random programs with every rotator mode and permute
                         function mixed into the main path, most of them chained
                         on a producer from the last six instructions
+random_all_1 to _4      The same with the mixed-format items as well, so Q15,
+                        Q31 and binary32 instructions, mode changes, rotator
+                        and permute instructions meet in one program. Another
+                        seed runs with ``+test=random_all +seed=N``
 fft-accuracy,           SNR of the FFT output against numpy.fft scaled the same
 fft-accuracy-model      way, on the design's and on the model's output. Target
                         120 dB at 1,024 points (design review R8), 4,096 points

@@ -480,10 +480,10 @@ Program random_program(uint32_t seed, int items, RandomMode mode) {
   return generator.build(seed, items);
 }
 
-Program random_vector_program(uint32_t seed, int items) {
-  Generator generator(seed, RandomMode::kMainPath, true);
+Program random_vector_program(uint32_t seed, int items, RandomMode mode) {
+  Generator generator(seed, mode, true);
   Program program = generator.build(seed, items);
-  program.name = "random_vector_" + std::to_string(seed);
+  program.name = (mode == RandomMode::kMixed ? "random_all_" : "random_vector_") + std::to_string(seed);
   return program;
 }
 

@@ -32,6 +32,6 @@ class VectorItems {
 };
 
 // The main-path random program with rotator and permute instructions mixed in
-Program random_vector_program(uint32_t seed, int items);
+Program random_vector_program(uint32_t seed, int items, RandomMode mode = RandomMode::kMainPath);
 
 }  // namespace nvp

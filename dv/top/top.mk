@@ -17,6 +17,7 @@ TOP_TESTS := fir biquad \
   rotator_modes rotator_small_vectors permute_functions permute_q15_reductions \
   fft_1024_1 fft_1024_2 fft_1024_3 fft_1024_headroom fft_4096_1 polar_db \
   random_vector_1 random_vector_2 random_vector_3 random_vector_4 \
+  random_all_1 random_all_2 random_all_3 random_all_4 \
   trap_random_1 trap_random_2 trap_random_3 trap_random_4 trap_random_3_piled trap_fir \
   trap_fir_piled \
   trap_last_iterations trap_last_element_wrap trap_circular_wrap trap_chained_consumer \
@@ -26,7 +27,7 @@ TOP_TESTS := fir biquad \
 
 # Cases the binary knows that test-top leaves out on purpose: a program from a
 # file, and one random, mixed or vector program on the seed given with +seed=
-TOP_EXTRA := file random mixed random_vector
+TOP_EXTRA := file random mixed random_vector random_all
 
 TOP_SV := dv/top/top.vlt dv/top/tb_top.sv
 # Model parts and programs beyond the main path

@@ -295,6 +295,20 @@ std::map<std::string, Case> cases() {
       return run_program(bench, nvp::random_vector_program(seed, kRandomItems), Traffic{30, 40});
     };
   }
+  // Every format and unit in one program: Q15, Q31 and binary32 with rotator and
+  // permute instructions, loads, stores and mode changes in flight
+  all["random_all"] = [](TopBench& bench, const Options& options) {
+    return run_program(bench,
+                       nvp::random_vector_program(options.seed, kRandomItems, nvp::RandomMode::kMixed),
+                       Traffic{30, 40});
+  };
+  for (uint32_t seed = 1; seed <= kRandomVectorSeeds; seed++) {
+    all["random_all_" + std::to_string(seed)] = [seed](TopBench& bench, const Options&) {
+      return run_program(bench,
+                         nvp::random_vector_program(seed, kRandomItems, nvp::RandomMode::kMixed),
+                         Traffic{30, 40});
+    };
+  }
   return all;
 }
 
