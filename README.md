@@ -4,9 +4,9 @@ Nyssa-VPU is an eight-lane vector DSP for professional audio that sits beside a
 host core. The host pushes 64-bit instructions with two 32-bit scalars into a
 command port. The unit runs them in order against 32 vector registers of 64
 elements and 128 KiB of tightly coupled memory, with three nested zero-overhead
-loops from a 64-entry loop buffer and chaining at element-group grain through a
-banked register file. The RTL is SystemVerilog for one 64 MHz clock on IHP
-SG13G2.
+loops from a 64-entry loop buffer, chaining at element-group grain through a
+banked register file, and precise traps that resume in the middle of a loop.
+The RTL is SystemVerilog for one 64 MHz clock on IHP SG13G2.
 
 ```
  command port   result port     APB                       AXI4 (DMA)
@@ -19,10 +19,10 @@ SG13G2.
   | nvp_loop  loop buffer, a0..a7   |                         |
   +---------------+-----------------+                         |
                   v                                           |
-  +---------------------------------+   +------------------+  |
-  | nvp_issue window, scoreboard    |<->| nvp_trap horizon |  |
-  +---------------+-----------------+   +------------------+  |
-                  v                                           |
+  +---------------------------------+   +---------------------+
+  | nvp_issue window, scoreboard    |<->| nvp_trap horizon,   |
+  +---------------+-----------------+   | traps, nvp_count    |
+                  v                     +---------------------+
   +---------------------------------+                         |
   | nvp_vrf   4 banks x 8 lanes     |                         |
   +--+--------+--------+--------+---+                         |
@@ -34,107 +34,161 @@ Documents:
 - `doc/interface.rst`: ports, register map, instruction set, traps and limits
 - `doc/architecture.rst`: how the units fit together
 - `doc/design_review.rst`: faults found in the plan, their fixes and tests
-- `doc/tcm.rst`: the TCM banks, the AXI slot and the AXI slave
+- `doc/test_plan.rst`: what each test covers
+- unit notes: `doc/cmdq.rst`, `doc/issue.rst`, `doc/vrf.rst`, `doc/mac.rst`,
+  `doc/fma.rst`, `doc/cordic.rst`, `doc/perm.rst`, `doc/lsu.rst`, `doc/tcm.rst`,
+  `doc/trap.rst`
 - `sw/nvp_regs.h`: register header for host software
 
 ## Repository layout
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | The design, one module per file, listed in `rtl/nvp.f` |
+| `rtl/` | The design, one module per file, listed in `rtl/nvp.f`; `rtl/gen/` holds the generator of the rotator's constant table |
 | `dv/unit/` | Unit testbenches, one folder per unit |
-| `dv/top/` | The top-level Verilator harness |
-| `dv/model/` | The C++ reference model and its self-test |
-| `dv/programs/` | Instruction encoder, FIR, directed and random programs, FIR accuracy script |
+| `dv/top/` | The top-level Verilator harness and its host model |
+| `dv/model/` | The C++ reference model and its self-tests |
+| `dv/programs/` | Instruction encoder, kernels (FIR, biquad, FFT, polar), directed and random programs, accuracy scripts |
 | `dv/mutants/` | The mutant table and the scripts that draw and run it |
-| `syn/` | Yosys elaboration script |
+| `syn/` | Yosys elaboration script, OpenROAD flow config, SDC, timing script and report reader |
 | `sw/` | Register header |
 | `doc/` | Specification, architecture, design review, test plan, unit notes |
 
 ## Running the checks
 
 ```
-make lint      # Verilator -Wall and slang on the shipped build
+make lint      # Verilator -Wall and slang on the simulation and the shipped build
 make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test      # unit and top-level tests; closes with "N passed, N failed"
 make mutants   # the mutant table (dv/mutants/mutants.tsv) against the unit tests
+make synth     # OpenROAD flow synthesis for IHP SG13G2 and slow-corner timing (not in CI)
 ```
 
-`bash .ci/run` installs what these use (numpy and scipy into `build/venv`) and
-runs lint, elab, mutants and test. The full run took 10 to 15 minutes on
-eight cores. The EDA tools (Verilator 5.052, slang, Yosys with
-read_slang) are taken from the machine.
+`bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
+`build/venv`) and runs lint, elab, mutants and test. The full run took about
+15 minutes on eight cores. The EDA tools (Verilator 5.052, slang, Yosys with
+read_slang, eqy) are taken from the machine. `make synth` needs the OpenROAD flow in `$FLOW_HOME` and the PDK in
+`$PDK_ROOT`.
 
 ## Features that work
 
 - Command port, 16-entry command FIFO with fetch and commit pointers, decode
-  of every first-release encoding, rejected commands kept in place as NOPs
-  with sticky ERROR bits, and the scalar result FIFO and port (nvp_cmdq).
-- The APB register map of the specification: identification, control,
-  status, errors, flags, interrupts, MODE, committed loop and address state,
-  protection regions and watchpoints, and the host interrupt output.
+  of every encoding, rejected commands kept in place as NOPs with sticky
+  ERROR bits, and the scalar result FIFO and port (nvp_cmdq).
+- The APB register map of the specification, with the trap record, the
+  committed loop and address state, protection regions, watchpoints and the
+  host interrupt output.
 - Loop buffer with three nested zero-overhead loops (counts 0 to 65,535,
   coinciding ends), eight address registers with linear and circular
   post-modify, run-ahead and committed copies (nvp_loop).
 - 16-entry dispatch window, ready bit per register and group, chaining at
   group grain, age-ordered register file arbiters (nvp_issue, nvp_vrf).
 - Commit horizon and in-order commit, with every architectural write held
-  behind the horizon (nvp_trap, commit side).
-- Precise traps on protection faults and watchpoints, host interrupts,
-  debug halt, resume with the saved element, taken flags and element operand,
-  and ABORT, with the squash at the trap point in every built unit (nvp_trap,
-  see `doc/trap.rst`).
+  behind the horizon. Precise traps on protection faults, enabled binary32
+  overflow and invalid, watchpoints, host interrupts and debug halt, resume
+  from the trapping element, and ABORT (nvp_trap).
 - Q31 and Q15-pair multiply-accumulate with 80-bit accumulators, fixed-point
   arithmetic, all four rounding modes and saturation (nvp_mac).
+- binary32 fused multiply-add and the other binary32 operations with all
+  flags, four rounding modes, flush-to-zero and full subnormal support
+  (nvp_fma).
+- Four pipelined rotators in circular, hyperbolic and linear mode, rotating
+  or vectoring: rotation by twiddle index and by angle, magnitude and phase,
+  ln and exp (nvp_cordic).
+- Slides with fill, Q31 and Q15 reductions, complex interleave, butterfly
+  exchange at distances 1 to 32, moves, splat, element insert and VMVS to the
+  result port (nvp_perm).
 - Unit-stride, strided, circular and indexed loads and stores with whole-group
-  checks, per-bank queues, store buffer and the 16-bank TCM with its AXI slot
-  (nvp_lsu, nvp_tcm).
-- The AXI4 slave: INCR, WRAP and FIXED bursts of up to 256 beats, narrow
-  transfers with strobes, a read and a write burst in progress together, one
-  beat per cycle through 64-byte buffers in the AXI slot (nvp_tcm_axi).
+  checks, per-bank queues and store buffer (nvp_lsu), and the 16-bank TCM with
+  the AXI4 slave in its bank slot: INCR, WRAP and FIXED bursts, narrow
+  transfers with strobes, one beat per cycle (nvp_tcm).
 - Utilization counters for cycles, groups per unit and format, and dispatch
   stalls by cause, with clear and freeze (nvp_count).
-- A Q31 FIR with 256 taps on 64-sample blocks across 64 channels, bit-exact
-  to the reference model.
+- Kernels bit-exact to the reference model: a 256-tap Q31 FIR and an
+  8-section Q31 DF2T biquad cascade on 64-sample blocks across 64 channels,
+  complex Q31 FFTs of 1,024 and 4,096 points, and magnitude, phase and dB of
+  complex blocks.
 
 ## Measured results
 
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
-| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,133 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, as the harness does not read the counters yet) |
+| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,133 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, without AXI traffic) |
+| Q31 biquad cascade (8 DF2T sections) against scipy.signal.sosfilt in double precision | 139.80 dB SNR, worst error 2.66 LSB | within 3 dB of the noise of its own Q31 roundings (139.73 dB), worst error under 18.30 LSB | `make test` (biquad-accuracy) |
+| Q31 biquad cascade, fraction of cycles in which nvp_mac takes a Q31 group | 92.7% (20,480 of 22,092 cycles) | at least 85% | `make test` (top-level case biquad, testbench measurement, without AXI traffic) |
+| 1,024-point complex Q31 FFT against numpy.fft, full-scale random input | 150.9 to 151.2 dB SNR on three random blocks, 157.7 dB on the headroom block of design review 2-5 | at least 120 dB | `make test` (fft-accuracy) |
+| 4,096-point complex Q31 FFT against numpy.fft | 145.0 dB SNR | reported only | `make test` (fft-accuracy) |
+| Rotation by index and by angle (VROTK, VROTA, VCROT), worst error | 3.6 units of 2^-31 at full scale, 0.50 of the bound on tiny vectors | 2^-27 of the input magnitude plus 2^-31 | `make test` (unit-cordic) |
+| Every circular rotator result, worst error | 3.6 units of 2^-31 | 2^-24 of full scale (128 units) | `make test` (unit-cordic) |
+| Exhaustive angle sweep at 12 bits (VCROT, VROTA, VROTK every index) | 3.47 units of 2^-11, 0.50 of its bound | within the bound | `make test` (unit-cordic_small) |
+| Trap points, each resumed to the image of the uninterrupted run | 1,710 over 29 top-level cases (protection, binary32, watchpoint, interrupt, halt, abort) | at least 300 | `make test` (trap_* and fp_trap_* cases) |
+| Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case | 16 cycles | at most 32 | `make test` (trap_* and fp_trap_* cases; an assertion in nvp_trap_ctrl also bounds it) |
 | AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
-| Unit, top-level and model tests | 101 passed, 5 known failures | all pass | `make test` |
-| Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05), before trap taking was built; the 9 in files that trap taking changed were run again one by one and killed | every mutant killed, at most two waived | `make mutants` |
+| binary32 elements against SoftFloat (softfloatpy) | 1,157,506 elements, no mismatch | bit-exact | `make test` (unit-fma) |
+| Unit, top-level, model and accuracy tests | 111 passed, 0 failed, no known failures | all pass | `make test` |
+| Mutants (30 drawn over all units) | 28 killed, M24 proved equivalent by eqy, M05 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
+| Cells after synthesis for IHP SG13G2 | 683,165 standard cells and 67 SRAM macros, before the binary32, rotator, permute, trap and AXI logic were added | none | `make synth` |
+| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +0.88 ns on the same earlier build, after gain buffering and with no wires | 0 ns or more | `make synth` |
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, or a feature that is
-not built yet.
+Each line is a test that fails, a target that is missed, a feature that is not
+built yet, or a weakness that is known.
 
-- The top-level harness does not drive the AXI4 slave yet. It loads and reads
-  the TCM through the RAM models, so the slave is tested by `unit-tcm` only.
-- The binary32, rotator and permute counters (COUNT3 to COUNT5) stay at 0
-  until those units are built.
-- Mutant M05 (a loop bound in the scoreboard read one bit past the end of
-  its input) survives and is waived. The extra read is X, so the mutant cannot
+- The top-level harness does not drive the AXI4 slave or read the utilization
+  counters yet. It loads and reads the TCM through the RAM models, so the slave
+  is tested by `unit-tcm` and the counters by `unit-count` only, and the FIR
+  and biquad utilization figures are testbench measurements taken without the
+  100 MB/s of AXI4 writes that use case 1 asks for.
+- The AXI4 slave takes a new burst's address only after the previous burst's
+  response, so short bursts run below one beat per cycle. It accepts FIXED
+  bursts of up to 256 beats, beyond the 16 that AXI4 allows.
+- `make synth` was last run on the build before the binary32, rotator,
+  permute, trap and AXI logic were added, so its cell count and slack do not
+  describe this build. Its timing has no wires, ideal clocks and nets buffered
+  by gain, so the +0.88 ns is optimistic. On the raw hierarchical netlist the
+  unbuffered nets between units give -129 ns. The worst paths run from the
+  commit horizon in nvp_trap through nvp_lsu and nvp_vrf's read arbiter into
+  nvp_issue's dispatch state. Hold slack is -0.47 ns before the clock tree.
+- nvp_lsu synthesizes to 322,455 cells, most of them in the per-bank word
+  queues (nvp_lsu_bankq, 172,559) and the return path (nvp_lsu_return,
+  109,239). nvp_perm alone came to 83,239 generic cells in an unmapped Yosys
+  check of the unit, most of them in its staging buffer. The design is far past
+  the size that routes whole, and `make pnr` is not built.
+- The SDC's port budgets (a quarter of the period, at least 0.2 ns) and clock
+  uncertainty (0.3 ns setup, 0.1 ns hold) are working assumptions, not figures
+  of the specification.
+- Coverage and formal proofs have not been run.
+- The chained reduction whose producer traps (a VREDSUM behind a load that
+  faults in its last group) is planned in the test plan but not written.
+- Mutant M05 (a loop bound in the scoreboard read one bit past the end of its
+  input) survives and is waived. The extra read is X, so the mutant cannot
   change anything in simulation. It has not been proved equivalent with eqy.
-- Coverage, formal proofs, synthesis, timing and layout have not been run.
-  A rough single-lane timing estimate, made by hand and not by a make target,
-  found the MAC's accumulate and round stages over the 15.6 ns period.
-- Verilator ``-Wall`` lints the simulation build only. The PDK's macro models
-  do not lint cleanly, so the shipped build with the macros is linted by slang
-  (macros as unknown modules) and elaborated by Yosys (macros as Liberty black
-  boxes).
+- A read request of an uncleared instruction that already holds part of its
+  register file grants may still issue after an interrupt is detected, where
+  the specification says no new group issues. The trap point follows what
+  actually issued, so the trap record stays exact.
+- Squashed loads already in the bank queues still read the TCM (the data is
+  dropped), which delays STATUS.QUIESCENT by a few cycles.
+- The LSU, MAC and register file unit testbenches never squash. Squash in those
+  units is covered by the top-level trap cases and `unit-trap_top`.
+- The trap cases time a fault entry from the trap controller's internal
+  freeze signal, and they see the accumulators only through readouts, which
+  leave bits 0 to 14 of each entry unchecked.
+- nvp_perm leaves one to three idle write cycles between two permute
+  instructions. VZIP and VUNZIP with an odd VL are left undefined by the
+  specification.
+- The hyperbolic and linear rotator modes, VLN and VEXP have no accuracy bound
+  in the specification. The tests hold them to 2^-24 of full scale, a limit
+  chosen by the testbench.
+- The biquad kernel's coefficients lie in [-1, 1), so typical EQ sections with
+  a1 near -2 (which need a coefficient shift) are not exercised.
+- The mixed-format random programs end with every sticky flag set, so their
+  final FLAGS check is weak. The fp_* directed cases check FLAGS per case.
 - The unit testbench of nvp_loop and its model have the same author. The
   top-level model was written from the specification alone.
 - The loop sequencer loses one cycle each time a filling pass branches back
   into the buffer, and one after a squash.
 - A load that may overlap a waiting indexed store is held on a word-range
   compare, which can hold loads that do not overlap.
-- nvp_perm takes VREDMAX and VREDMIN in Q15 format over each half, where the
-  specification takes them over whole elements, so ``permute_q15_reductions``
-  and the four ``random_vector`` cases fail.
-- The trap cases time a fault entry from the rise of the trap controller's
-  ``freeze_o``, an internal signal, and they see the design's accumulators
-  only through readouts, which leave bits 0 to 14 of each entry unchecked.
