@@ -137,9 +137,9 @@ module nvp_fma
     $error("nvp_fma: Lanes is larger than the group mask");
   end
 
-  // Squash: the surviving lanes of a group. The
-  // trapping instruction is replayed from its trap point, so its trap group
-  // loses its last flag and never reports done.
+  // Squash keeps the surviving lanes of a group. The trapping instruction is
+  // replayed from its trap point, so its trap group loses its last flag and
+  // never reports done.
   function automatic ctl_t squash_ctl(ctl_t ctl, nvp_squash_t squash);
     ctl_t survivor;
     survivor = ctl;
