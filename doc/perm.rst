@@ -106,9 +106,9 @@ that ``opnd_ready_o`` does not depend on ``wr_gnt_i`` or the horizon. An
 instruction boundary therefore leaves at least one write cycle idle, and more
 when several outputs wait for the last input group. In the unit testbench,
 back-to-back VMV, slide and VBFLY instructions at VL 64 left one to three idle
-write cycles between the last write of one and the first write of the next
-(three after VSLUP by 9, which writes groups 0, 1 and 7 after its last input,
-and before a slide whose first output waits for a later input).
+write cycles between the last write of one and the first write of the next.
+Three came after a VSLUP by 9, which writes groups 0, 1 and 7 after its last
+input, and before one, whose first write (group 2) waits for input group 2.
 
 Reductions
 ----------
@@ -248,9 +248,11 @@ Limitations
 
 - A first group waits for the previous instruction to pick all its outputs,
   which loses one to three write cycles per instruction.
-- The crossbar is a 128-to-1 multiplexer per lane, about 32,000 two-input
-  multiplexer cells, and the buffer is 4,096 flops. Neither has been through
-  synthesis.
+- The crossbar is a 128-to-1 multiplexer per lane and the buffer is 4,096
+  flops. A generic Yosys synthesis of nvp_perm alone (``synth``, not mapped
+  to the IHP SG13G2 cells and not timed) gave 83,239 generic cells, 5,318 of
+  them flops, and a longest path of 79 generic gates, in reduction stage 2.
+  The unit has not been through the IHP flow.
 - The drop of stale groups after a squash depends on the collector's latency
   in nvp_vrf. A squash input to nvp_vrf would make it unnecessary.
 - A resumed VMVS is assumed to enter with the groups below its resume group
