@@ -137,10 +137,7 @@ module nvp_top
   nvp_done_t       [      NVP_DPORTS-1:0]                                     done;
   nvp_horizon_t                                                               horizon;
   nvp_commit_t                                                                commit;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the valid bit is read until the units squash by trap point.
   nvp_squash_t                                                                squash;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // host control and status
   logic                                                                       halt_req;
