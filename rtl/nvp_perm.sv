@@ -378,10 +378,11 @@ module nvp_perm
   assign wr_data_o = write_data_q;
 
   // VMVS element and clears
-  // Groups below the element's group clear as they arrive. Once the element
-  // is read, the later groups clear from the top down and the element's own
-  // group last, so the instruction never shows a cleared group above an
-  // uncleared one that could leave a trap point past its element.
+  // Until the element is read, only groups that have arrived clear, so an
+  // interrupt's trap point stays at or below the element's group and the
+  // resumed VMVS reads it again. After that the later groups clear from the top
+  // down and the element's group last, which takes the instruction straight to
+  // fully cleared.
   assign in_vmvs = in_func == NVP_PERM_VMVS;
   assign in_elem_past_vl = {1'b0, uop.imm[NVP_ELEM_W-1:0]} >= opnd_grp_i.disp.mode.vl;
   assign in_elem_group = in_elem_past_vl ? NVP_GROUP_W'(opnd_grp_i.disp.groups - 1'b1) :
