@@ -101,7 +101,7 @@ read_slang) are taken from the machine.
 | Q31 FFT of 4,096 points, model output | 145.0 dB SNR | reported only | `make fft-accuracy-model` |
 | Model rotator, rotation by index and by angle, worst error | 2.66 x 2^-31 | within ``2^-27 |v| + 2^-30`` | `make rotator-accuracy` |
 | Rotation by index and by angle, worst error against double precision | 3.9 units of 2^-31 | 2^-27 of the input magnitude plus 2^-30 (16 units at full scale) | `make test` (unit-cordic, unit-cordic_small) |
-| Unit, top-level and model tests | 47 passed, 0 failed, 11 known failures (the cases that need nvp_perm) | all pass | `make test` |
+| Unit, top-level and model tests | 47 passed, 0 failed, 12 known failures (the cases that need nvp_perm) | all pass | `make test` |
 | Mutants (20 drawn, all eight built units) | 19 killed, 1 waived (M05) | every mutant killed, at most two waived | `make mutants` |
 
 ## Known issues
