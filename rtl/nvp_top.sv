@@ -179,6 +179,7 @@ module nvp_top
   logic                                                                       fma_busy;
   logic                                                                       rot_busy;
   logic                                                                       perm_busy;
+  logic                                                                       arith_busy;
   logic                                                                       perm_sat_set;
   logic                                                                       lsu_busy;
   logic                                                                       lsu_quiet;
@@ -211,9 +212,9 @@ module nvp_top
       .rst_no(rst_n)
   );
 
-  assign busy = loop_busy || issue_busy || mac_busy || fma_busy || rot_busy || perm_busy ||
-      lsu_busy || trap_busy;
-  assign quiescent = lsu_quiet && !mac_busy && !fma_busy && !rot_busy && !perm_busy && !issue_busy;
+  assign arith_busy = mac_busy || fma_busy || rot_busy || perm_busy;
+  assign busy = loop_busy || issue_busy || arith_busy || lsu_busy || trap_busy;
+  assign quiescent = lsu_quiet && !arith_busy && !issue_busy;
   assign flags_set = {sat_set || rot_sat_set || perm_sat_set, fma_flags_set};
 
   // GETA and RET results come from nvp_loop at their commit, VMVS values from
