@@ -1,4 +1,4 @@
-// nvp_top with the commit, loop state and MAC probes brought out to the harness
+// nvp_top with its ports and the commit, loop state and MAC probes brought out to the harness
 module tb_top
   import nvp_pkg::*;
 (
@@ -27,6 +27,45 @@ module tb_top
   output logic [31:0]               prdata_o,
   output logic                      pready_o,
   output logic                      pslverr_o,
+
+  // AXI4 slave
+  input  logic [NVP_AXI_ID_W-1:0]     s_axi_awid_i,
+  input  logic [NVP_AXI_ADDR_W-1:0]   s_axi_awaddr_i,
+  input  logic [7:0]                  s_axi_awlen_i,
+  input  logic [2:0]                  s_axi_awsize_i,
+  input  logic [1:0]                  s_axi_awburst_i,
+  input  logic                        s_axi_awlock_i,
+  input  logic [3:0]                  s_axi_awcache_i,
+  input  logic [2:0]                  s_axi_awprot_i,
+  input  logic [3:0]                  s_axi_awqos_i,
+  input  logic                        s_axi_awvalid_i,
+  output logic                        s_axi_awready_o,
+  input  logic [NVP_AXI_DATA_W-1:0]   s_axi_wdata_i,
+  input  logic [NVP_AXI_DATA_W/8-1:0] s_axi_wstrb_i,
+  input  logic                        s_axi_wlast_i,
+  input  logic                        s_axi_wvalid_i,
+  output logic                        s_axi_wready_o,
+  output logic [NVP_AXI_ID_W-1:0]     s_axi_bid_o,
+  output logic [1:0]                  s_axi_bresp_o,
+  output logic                        s_axi_bvalid_o,
+  input  logic                        s_axi_bready_i,
+  input  logic [NVP_AXI_ID_W-1:0]     s_axi_arid_i,
+  input  logic [NVP_AXI_ADDR_W-1:0]   s_axi_araddr_i,
+  input  logic [7:0]                  s_axi_arlen_i,
+  input  logic [2:0]                  s_axi_arsize_i,
+  input  logic [1:0]                  s_axi_arburst_i,
+  input  logic                        s_axi_arlock_i,
+  input  logic [3:0]                  s_axi_arcache_i,
+  input  logic [2:0]                  s_axi_arprot_i,
+  input  logic [3:0]                  s_axi_arqos_i,
+  input  logic                        s_axi_arvalid_i,
+  output logic                        s_axi_arready_o,
+  output logic [NVP_AXI_ID_W-1:0]     s_axi_rid_o,
+  output logic [NVP_AXI_DATA_W-1:0]   s_axi_rdata_o,
+  output logic [1:0]                  s_axi_rresp_o,
+  output logic                        s_axi_rlast_o,
+  output logic                        s_axi_rvalid_o,
+  input  logic                        s_axi_rready_i,
 
   // any AXI ready or valid output
   output logic axi_active_o,
@@ -58,12 +97,6 @@ module tb_top
   output logic [4:0] mac_func_o
 );
 
-  logic s_axi_awready;
-  logic s_axi_wready;
-  logic s_axi_bvalid;
-  logic s_axi_arready;
-  logic s_axi_rvalid;
-
   nvp_top u_dut (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -85,48 +118,49 @@ module tb_top
     .prdata_o       (prdata_o),
     .pready_o       (pready_o),
     .pslverr_o      (pslverr_o),
-    .s_axi_awid_i   ('0),
-    .s_axi_awaddr_i ('0),
-    .s_axi_awlen_i  ('0),
-    .s_axi_awsize_i ('0),
-    .s_axi_awburst_i('0),
-    .s_axi_awlock_i (1'b0),
-    .s_axi_awcache_i('0),
-    .s_axi_awprot_i ('0),
-    .s_axi_awqos_i  ('0),
-    .s_axi_awvalid_i(1'b0),
-    .s_axi_awready_o(s_axi_awready),
-    .s_axi_wdata_i  ('0),
-    .s_axi_wstrb_i  ('0),
-    .s_axi_wlast_i  (1'b0),
-    .s_axi_wvalid_i (1'b0),
-    .s_axi_wready_o (s_axi_wready),
-    .s_axi_bid_o    (),
-    .s_axi_bresp_o  (),
-    .s_axi_bvalid_o (s_axi_bvalid),
-    .s_axi_bready_i (1'b1),
-    .s_axi_arid_i   ('0),
-    .s_axi_araddr_i ('0),
-    .s_axi_arlen_i  ('0),
-    .s_axi_arsize_i ('0),
-    .s_axi_arburst_i('0),
-    .s_axi_arlock_i (1'b0),
-    .s_axi_arcache_i('0),
-    .s_axi_arprot_i ('0),
-    .s_axi_arqos_i  ('0),
-    .s_axi_arvalid_i(1'b0),
-    .s_axi_arready_o(s_axi_arready),
-    .s_axi_rid_o    (),
-    .s_axi_rdata_o  (),
-    .s_axi_rresp_o  (),
-    .s_axi_rlast_o  (),
-    .s_axi_rvalid_o (s_axi_rvalid),
-    .s_axi_rready_i (1'b1),
+    .s_axi_awid_i   (s_axi_awid_i),
+    .s_axi_awaddr_i (s_axi_awaddr_i),
+    .s_axi_awlen_i  (s_axi_awlen_i),
+    .s_axi_awsize_i (s_axi_awsize_i),
+    .s_axi_awburst_i(s_axi_awburst_i),
+    .s_axi_awlock_i (s_axi_awlock_i),
+    .s_axi_awcache_i(s_axi_awcache_i),
+    .s_axi_awprot_i (s_axi_awprot_i),
+    .s_axi_awqos_i  (s_axi_awqos_i),
+    .s_axi_awvalid_i(s_axi_awvalid_i),
+    .s_axi_awready_o(s_axi_awready_o),
+    .s_axi_wdata_i  (s_axi_wdata_i),
+    .s_axi_wstrb_i  (s_axi_wstrb_i),
+    .s_axi_wlast_i  (s_axi_wlast_i),
+    .s_axi_wvalid_i (s_axi_wvalid_i),
+    .s_axi_wready_o (s_axi_wready_o),
+    .s_axi_bid_o    (s_axi_bid_o),
+    .s_axi_bresp_o  (s_axi_bresp_o),
+    .s_axi_bvalid_o (s_axi_bvalid_o),
+    .s_axi_bready_i (s_axi_bready_i),
+    .s_axi_arid_i   (s_axi_arid_i),
+    .s_axi_araddr_i (s_axi_araddr_i),
+    .s_axi_arlen_i  (s_axi_arlen_i),
+    .s_axi_arsize_i (s_axi_arsize_i),
+    .s_axi_arburst_i(s_axi_arburst_i),
+    .s_axi_arlock_i (s_axi_arlock_i),
+    .s_axi_arcache_i(s_axi_arcache_i),
+    .s_axi_arprot_i (s_axi_arprot_i),
+    .s_axi_arqos_i  (s_axi_arqos_i),
+    .s_axi_arvalid_i(s_axi_arvalid_i),
+    .s_axi_arready_o(s_axi_arready_o),
+    .s_axi_rid_o    (s_axi_rid_o),
+    .s_axi_rdata_o  (s_axi_rdata_o),
+    .s_axi_rresp_o  (s_axi_rresp_o),
+    .s_axi_rlast_o  (s_axi_rlast_o),
+    .s_axi_rvalid_o (s_axi_rvalid_o),
+    .s_axi_rready_i (s_axi_rready_i),
     .irq_o          (irq_o),
     .irq_req_i      (irq_req_i)
   );
 
-  assign axi_active_o = s_axi_awready | s_axi_wready | s_axi_bvalid | s_axi_arready | s_axi_rvalid;
+  assign axi_active_o = s_axi_awready_o | s_axi_wready_o | s_axi_bvalid_o | s_axi_arready_o |
+      s_axi_rvalid_o;
 
   // Committed state
   assign commit_valid_o = u_dut.u_trap.commit_o.valid;

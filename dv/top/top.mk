@@ -23,7 +23,9 @@ TOP_TESTS := fir biquad \
   trap_last_iterations trap_last_element_wrap trap_circular_wrap trap_chained_consumer \
   trap_buffer_fill trap_r1 trap_r3 trap_r4 trap_r5 trap_r12 trap_2_1 trap_2_1_binary32 \
   trap_2_2 trap_2_3 trap_mixed_1 trap_mixed_2 trap_fp_overflow_group trap_fp_full_horizon \
-  trap_abort trap_reset
+  trap_abort trap_reset \
+  axi_random_1 axi_random_2 axi_random_3 axi_rates axi_attributes axi_errors axi_reset \
+  fir_axi biquad_axi
 
 # Cases the binary knows that test-top leaves out on purpose: a program from a
 # file, and one random, mixed or vector program on the seed given with +seed=
@@ -36,15 +38,16 @@ MODEL_UNITS_SRC := dv/model/nvp_model_fp.cpp dv/model/nvp_model_rot.cpp dv/model
   dv/programs/random_vector.cpp
 
 TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/top/top_host.cpp dv/top/top_traps.cpp \
+  dv/top/top_axi.cpp dv/top/top_axi_cases.cpp \
   dv/model/nvp_model.cpp dv/model/nvp_model_trap.cpp dv/programs/programs.cpp \
   dv/programs/random_program.cpp $(MODEL_UNITS_SRC)
-TOP_INCLUDES := -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/programs
+TOP_INCLUDES := -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/programs -I$(CURDIR)/sw
 TOP_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --build-jobs 4 \
   -CFLAGS "-O2 -std=c++17 $(TOP_INCLUDES)"
 
 $(TOP_BIN): $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(TOP_SV) $(TOP_CPP) \
-  $(wildcard dv/top/*.h dv/model/*.h dv/programs/*.h)
+  $(wildcard dv/top/*.h dv/model/*.h dv/programs/*.h sw/*.h)
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_BUILD)/obj --top-module tb_top -f $(RTL_F) \
 	  $(TOP_SV) $(TOP_CPP) -o ../Vtb_top > $(TOP_BUILD)/build.log 2>&1 \

@@ -95,6 +95,11 @@ TopBench::TopBench(VerilatedContext* context, const std::string& test, uint32_t 
   dut_->psel_i = 0;
   dut_->penable_i = 0;
   dut_->irq_req_i = 0;
+  dut_->s_axi_awvalid_i = 0;
+  dut_->s_axi_wvalid_i = 0;
+  dut_->s_axi_bready_i = 0;
+  dut_->s_axi_arvalid_i = 0;
+  dut_->s_axi_rready_i = 0;
   dut_->eval();
 
   // A synchronizer that starts at 0 gives the units no reset edge, so their
@@ -129,6 +134,7 @@ void TopBench::tick() {
   dut_->clk_i = 0;
   dut_->eval();
   sample();
+  for (PortAgent* agent : agents_) agent->sample();
 
   // One time unit per cycle, so assertion messages carry the cycle number
   dut_->clk_i = 1;
@@ -138,8 +144,13 @@ void TopBench::tick() {
   if (!reset_asserted_ && edges_since_release_ < 2) edges_since_release_++;
 
   drive();
+  for (PortAgent* agent : agents_) agent->drive();
   dut_->clk_i = 0;
   dut_->eval();
+}
+
+void TopBench::detach(PortAgent* agent) {
+  agents_.erase(std::remove(agents_.begin(), agents_.end(), agent), agents_.end());
 }
 
 void TopBench::set_reset(bool asserted) {
@@ -172,7 +183,10 @@ void TopBench::reset(int cycles) {
 }
 
 void TopBench::check_reset_window() {
-  if (dut_->axi_active_o) fail("AXI ready or valid output high, but the AXI4 slave is not built");
+  if (in_reset_window() && dut_->axi_active_o) fail("AXI ready or valid output high during reset");
+  if (!axi_driven_ && dut_->axi_active_o) {
+    fail("AXI ready or valid output high with the AXI inputs idle");
+  }
   if (irq_enable_ == 0 && dut_->irq_o) fail("irq_o high with IRQ_EN clear");
   if (!in_reset_window()) return;
 
@@ -445,6 +459,11 @@ void TopBench::tcm_write(uint32_t word, uint32_t value) {
   const uint32_t bank = word % kTcmBanks;
   const uint32_t row = word / kTcmBanks;
   tcm_macro_[bank * kTcmMacros + row / kTcmMacroWords][row % kTcmMacroWords] = value;
+}
+
+void TopBench::expect_tcm(uint32_t word, uint32_t value) {
+  if (model_) model_->set_tcm(word, value);
+  if (reference_) reference_->set_tcm(word, value);
 }
 
 uint32_t TopBench::vreg_read(int reg, int elem) const {

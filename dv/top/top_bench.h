@@ -13,6 +13,14 @@
 class Vtb_top;
 class VerilatedContext;
 
+// Another port model, sampled before and driven after every rising edge
+class PortAgent {
+ public:
+  virtual ~PortAgent() = default;
+  virtual void sample() = 0;
+  virtual void drive() = 0;
+};
+
 struct Traffic {
   int command_gap_percent = 0;
   int result_stall_percent = 0;
@@ -74,6 +82,11 @@ class TopBench {
   void reset(int cycles);
   bool in_reset_window() const { return reset_asserted_ || edges_since_release_ < 2; }
 
+  // Port models beside the command, result and APB drivers
+  void attach(PortAgent* agent) { agents_.push_back(agent); }
+  void detach(PortAgent* agent);
+  void set_axi_driven(bool driven) { axi_driven_ = driven; }
+
   // APB completer access
   void apb_start(bool write, uint32_t addr, uint32_t data, uint32_t strobe);
   bool apb_busy() const { return apb_state_ != ApbState::kIdle; }
@@ -87,6 +100,8 @@ class TopBench {
   bool backdoor_ready();
   uint32_t tcm_read(uint32_t word) const;
   void tcm_write(uint32_t word, uint32_t value);
+  // A TCM word written from outside the program, for the final image checks
+  void expect_tcm(uint32_t word, uint32_t value);
   uint32_t vreg_read(int reg, int elem) const;
   void vreg_write(int reg, int elem, uint32_t value);
 
@@ -157,6 +172,9 @@ class TopBench {
   std::mt19937 rng_;
   uint64_t cycle_ = 0;
   int failures_ = 0;
+
+  std::vector<PortAgent*> agents_;
+  bool axi_driven_ = false;
 
   // reset and interrupt enables
   bool reset_asserted_ = true;
