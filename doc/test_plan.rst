@@ -388,6 +388,117 @@ resumes without changing anything, so the trapping element writes its default
 result on resume. The run without traps that every run is compared with
 resumes its own binary32 traps in the same way.
 
+AXI4 slave
+----------
+
+The top-level harness drives the AXI4 slave from a master model
+(``dv/top/top_axi.cpp``). The master keeps a byte image of the TCM, taken from
+the RAM arrays or from the reference model before its first burst, and applies
+each write burst to it when the burst's B arrives, a later FIXED beat over an
+earlier one. It works out the address, byte lanes and response of every beat
+from the rules in the interface specification, section "AXI4 slave", and
+checks every R beat and B against them. ID, RLAST on the last beat only, the
+response (OKAY or SLVERR, never EXOKAY), the bytes of the beat's lanes and
+RDATA 0 on a refused beat are all compared.
+
+Every cycle the master also checks the handshake rules. ARREADY and AWREADY
+may rise only with their valid and never while a burst of their direction is
+in progress, which includes the cycle of its last R beat or of its B. WREADY
+may rise only while an accepted write burst still has beats to take, B only
+after the last W beat of its burst, and a waiting R or B must hold its
+payload. A W beat taken in the same cycle as its AW handshake is let through.
+
+A read byte that an unfinished write can change may hold its old value or any
+value the write puts there, because the specification leaves the order of a
+read and a write in progress together free. Such a write is one without its B
+at the read's AR handshake or one queued after it. Every other byte must hold
+exactly the image value, so a read that starts after a B must see the write.
+
+The traffic stays in 0x18000 to 0x1FFFF. The FIR and biquad kernels never
+touch that region, but the rotator and permute directed programs store into
+it, so those run without AXI traffic. Refused bursts also go above 0x20000. At
+the end of every case the region is read back over AXI, and the whole TCM is
+compared through the RAM arrays, which finds a write that lands outside its
+beat or at an alias of an address above the TCM.
+
+=================== ============================================================
+Test                What it covers
+=================== ============================================================
+axi_random_1 to _3  1,200 random write and 1,200 random read bursts, in flight
+                    together: INCR of 1 to 256 beats inside a 4 KiB page, WRAP
+                    of 2 to 16 beats, FIXED of 1 to 256, sizes of 1 to 8 bytes,
+                    unaligned starts, random strobes, IDs, attributes and
+                    exclusive accesses. ``_1`` has valid gaps of 20% and ready
+                    stalls of 30%, ``_2`` 50% and 60% with mostly narrow
+                    beats, ``_3`` none and more long bursts
+axi_rates           INCR and FIXED of 256 beats and WRAP of 16 in every size,
+                    read and write, each alone with valids and readies held
+                    high. From the fifth beat on every beat must follow in the
+                    next cycle. A read and a write of 256 beats together must
+                    move beats 8 to 255 of each in at most two cycles a beat
+axi_attributes      60 random bursts run twice from the same reset with the same
+                    gaps, once with cache, protection, QoS and lock at 0 and
+                    once random. Every handshake must come in the same cycle
+axi_errors          Eighteen shapes written and then read: INCR above 0x20000
+                    (at 0x20000, at 0x38000 and 0x80018000, which alias 0x18000
+                    if a high bit is dropped, and at the top of the address
+                    space), FIXED and WRAP above 0x20000, INCR across 0x20000
+                    aligned and unaligned, beats of 16 and 128 bytes, burst
+                    type 3, WRAP of 1, 3 and 32 beats and off its size, and two
+                    exclusive bursts. Then random traffic with a quarter of the
+                    bursts refused in one of these ways
+axi_reset           Ten resets during random traffic, most of them with a read
+                    and a write burst both past their first beat. The master
+                    drops them and holds a new AW, W and AR through the reset.
+                    No AXI ready or valid may rise until the internal reset
+                    ends, and the AW and AR handshakes must come in the first
+                    cycle after it. The bytes of an abandoned write are not
+                    compared afterwards
+fir_axi,            Use case 1, below
+biquad_axi
+=================== ============================================================
+
+Use case 1 under AXI writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fir_axi`` and ``biquad_axi`` run their kernel twice, each time from a
+reset. The first run has the AXI master idle, and the second has it writing
+into 0x18000 to 0x1FFFF at 105 MB/s. The writes are INCR bursts of 1 to 32
+beats of 8 bytes with every strobe set and random IDs and attributes. W beats
+wait for a credit that grows by 1.64 bytes a cycle (105 MB/s at 64 MHz) up to
+256 bytes, so bursts come with random gaps.
+
+Each run is counted over the window that the specification gives as its
+example. The harness writes COUNT_CTRL.CLEAR just before it loads the program,
+so the only APB access between that write and the first command is the IRQ_EN
+write of the host model. After the last commit it polls STATUS until IDLE is
+set and then writes COUNT_CTRL.FREEZE. The counters take the events of the
+cycles after the CLEAR access phase up to and including the FREEZE access
+phase, so COUNT0 must equal the number of cycles between the two access
+phases. The harness checks this, and it checks COUNT1 against the Q31 groups
+that the MAC operand handshake shows in the same cycles. COUNT2 to COUNT5 must
+read 0, COUNT_CTRL must read back FREEZE, and a second read of COUNT0 must
+give the same value.
+
+The utilization is COUNT1 / COUNT0. COUNT1 counts every Q31 group, so for the
+FIR it includes the 512 readout groups that the testbench measurement of the
+``fir`` case leaves out. The window also holds the first commands, the drain
+of the last stores and up to four cycles of polling. The case fails below 90%
+for the FIR and 85% for the biquad.
+
+With the writes running, the strobed bytes of the W beats taken in the window
+must average 100 MB/s or more over COUNT0 cycles at 64 MHz. The specification
+says that DMA traffic never changes the timing of the core, so all eleven
+counters must equal those of the run without traffic. Both runs must be
+bit-exact to the model at every commit and in the final registers and TCM.
+After FREEZE the writes stop, the region is read back over AXI and compared
+with the master's image, and its words go into the model for the final image
+check.
+
+The ``fir`` and ``biquad`` cases stay as they were. They write the output
+files for ``fir-accuracy`` and ``biquad-accuracy`` and report the testbench
+measurement from the first to the last multiply group.
+
 Planned cases
 -------------
 

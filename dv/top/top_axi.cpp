@@ -381,7 +381,7 @@ void Master::check_outputs() {
     bench_.fail("AXI: awready with a write burst in progress");
   }
 
-  // W beats wait for their address; one taken in the AW cycle itself is let through
+  // W beats wait for their address, though one taken in the AW cycle itself is let through
   const bool address_now = dut.s_axi_awvalid_i && dut.s_axi_awready_o;
   if (dut.s_axi_wready_o && !beats_open && !address_now) {
     bench_.fail("AXI: wready with no accepted write burst waiting for beats");

@@ -130,7 +130,7 @@ uint64_t widest_gap(const std::vector<uint64_t>& cycles, size_t from) {
   return widest;
 }
 
-// One burst at a time with every valid and ready held high: one beat per cycle
+// One burst at a time with every valid and ready held high, at one beat per cycle
 bool rates(TopBench& bench, const Options& options) {
   start(bench);
   Master master(bench, bench.rng()());
@@ -225,7 +225,7 @@ bool rates(TopBench& bench, const Options& options) {
 }
 
 // The same bursts with and without cache, protection, QoS and lock attributes, from the same
-// reset and with the same gaps: every handshake must come in the same cycle
+// reset and with the same gaps, must give every handshake in the same cycle
 bool attributes(TopBench& bench, const Options& options) {
   const uint32_t traffic_seed = bench.rng()();
   const uint32_t gap_seed = bench.rng()();
@@ -492,8 +492,8 @@ bool counted_run(TopBench& bench, const nvp::Program& program, bool with_axi, Wi
   return bench.run(kCycleBound);
 }
 
-// Use case 1: the kernel under 100 MB/s of AXI writes, its utilization from the counters, and
-// the counters equal to those of the same run without AXI traffic
+// Use case 1. The kernel runs under 100 MB/s of AXI writes with its utilization taken from the
+// counters, which must equal those of the same run without AXI traffic.
 bool kernel_under_axi(TopBench& bench, const Options& options, const nvp::Program& program,
                       double target) {
   Window quiet;

@@ -115,8 +115,10 @@ read_slang, eqy) are taken from the machine. `make synth` needs the OpenROAD flo
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
 | Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,133 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, without AXI traffic) |
+| Q31 FIR under AXI4 writes of 105.0 MB/s into 0x18000 to 0x1FFFF, COUNT1 / COUNT0 from the CLEAR write before the first command to the FREEZE write after STATUS.IDLE | 94.2% (132,096 of 140,188 cycles, readouts included), every counter equal to the same run without AXI traffic | at least 90% at 100 MB/s or more | `make test` (top-level case fir_axi) |
 | Q31 biquad cascade (8 DF2T sections) against scipy.signal.sosfilt in double precision | 139.80 dB SNR, worst error 2.66 LSB | within 3 dB of the noise of its own Q31 roundings (139.73 dB), worst error under 18.30 LSB | `make test` (biquad-accuracy) |
 | Q31 biquad cascade, fraction of cycles in which nvp_mac takes a Q31 group | 92.7% (20,480 of 22,092 cycles) | at least 85% | `make test` (top-level case biquad, testbench measurement, without AXI traffic) |
+| Q31 biquad cascade under AXI4 writes of 105.0 MB/s, COUNT1 / COUNT0 over the same window | 92.3% (20,480 of 22,199 cycles), every counter equal to the same run without AXI traffic | at least 85% at 100 MB/s or more | `make test` (top-level case biquad_axi) |
 | 1,024-point complex Q31 FFT against numpy.fft, full-scale random input | 150.9 to 151.2 dB SNR on three random blocks, 157.7 dB on the headroom block of design review 2-5 | at least 120 dB | `make test` (fft-accuracy) |
 | 4,096-point complex Q31 FFT against numpy.fft | 145.0 dB SNR | reported only | `make test` (fft-accuracy) |
 | Rotation by index and by angle (VROTK, VROTA, VCROT), worst error | 3.6 units of 2^-31 at full scale, 0.50 of the bound on tiny vectors | 2^-27 of the input magnitude plus 2^-31 | `make test` (unit-cordic) |
@@ -125,8 +127,12 @@ read_slang, eqy) are taken from the machine. `make synth` needs the OpenROAD flo
 | Trap points, each resumed to the image of the uninterrupted run | 1,710 over 29 top-level cases (protection, binary32, watchpoint, interrupt, halt, abort) | at least 300 | `make test` (trap_* and fp_trap_* cases) |
 | Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case | 16 cycles | at most 32 | `make test` (trap_* and fp_trap_* cases; an assertion in nvp_trap_ctrl also bounds it) |
 | AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
+| AXI4 random traffic at the top level, every R beat and B against a byte memory model | 3,600 write and 3,648 read bursts (133,964 W and 145,988 R beats), no mismatch | no mismatch | `make test` (top-level cases axi_random_1 to _3) |
+| AXI4 refused bursts and exclusive accesses | 4,695 refused beats answered SLVERR, no write reaching the TCM from a refused beat, exclusive accesses answered OKAY | as the specification states | `make test` (top-level case axi_errors) |
+| AXI4 reset in mid-burst | 10 resets, no ready or valid during reset, AW and AR taken in the first cycle after each | as the specification states | `make test` (top-level case axi_reset) |
+| AXI4 burst rates at the top level | one beat per cycle from the fifth beat on for every size and burst type alone; a read and a write of 256 beats together move beats 8 to 255 in 251 cycles each | one beat per cycle alone, at least one every two cycles together | `make test` (top-level case axi_rates) |
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,506 elements, no mismatch | bit-exact | `make test` (unit-fma) |
-| Unit, top-level, model and accuracy tests | 111 passed, 0 failed, no known failures | all pass | `make test` |
+| Unit, top-level, model and accuracy tests | 120 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 drawn over all units) | 28 killed, M24 proved equivalent by eqy, M05 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Cells after synthesis for IHP SG13G2 | 683,165 standard cells and 67 SRAM macros, before the binary32, rotator, permute, trap and AXI logic were added | none | `make synth` |
 | Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +0.88 ns on the same earlier build, after gain buffering and with no wires | 0 ns or more | `make synth` |
@@ -136,11 +142,12 @@ read_slang, eqy) are taken from the machine. `make synth` needs the OpenROAD flo
 Each line is a test that fails, a target that is missed, a feature that is not
 built yet, or a weakness that is known.
 
-- The top-level harness does not drive the AXI4 slave or read the utilization
-  counters yet. It loads and reads the TCM through the RAM models, so the slave
-  is tested by `unit-tcm` and the counters by `unit-count` only, and the FIR
-  and biquad utilization figures are testbench measurements taken without the
-  100 MB/s of AXI4 writes that use case 1 asks for.
+- The top-level AXI4 master keeps its traffic in 0x18000 to 0x1FFFF, away from
+  the words the programs use, so an AXI access and a core access to the same
+  word are not tested at the top level. A read beside a write in flight to the
+  same bytes may return the old or the new value, the master always drives
+  WLAST correctly, and the bytes of a write abandoned by reset are not
+  compared. Under the kernels the writes are 8-byte INCR bursts only.
 - The AXI4 slave takes a new burst's address only after the previous burst's
   response, so short bursts run below one beat per cycle. It accepts FIXED
   bursts of up to 256 beats, beyond the 16 that AXI4 allows.
