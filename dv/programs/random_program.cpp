@@ -311,6 +311,10 @@ void Generator::instruction(std::vector<Command>& out, bool in_loop) {
 
 // Weighted pick of the mixed-format mode. Another unit joins with a row and its own emitter.
 void Generator::mixed_instruction(std::vector<Command>& out, bool in_loop) {
+  if (vector_items_ && chance(30)) {
+    vector_items_->item(out);
+    return;
+  }
   enum Kind { kMac, kBinary32, kMemory, kVl, kMode, kAddress, kResult, kSync };
   static const std::pair<Kind, uint32_t> weights[] = {
       {kMac, 26}, {kBinary32, 28}, {kMemory, 22}, {kVl, 5}, {kMode, 6}, {kAddress, 8},
