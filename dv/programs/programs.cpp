@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cmath>
 #include <fstream>
+#include <memory>
 #include <random>
 
 #include "nvp_asm.h"
@@ -140,13 +141,20 @@ std::vector<uint32_t> result_counts(const std::vector<Command>& commands) {
 
 // The host sends while the rule allows and the model commits whatever it has, which is the
 // fastest any unit can drain results
-size_t result_rule_break(const std::vector<Command>& commands, uint32_t slots) {
+size_t result_rule_break(const std::vector<Command>& commands, uint32_t slots,
+                         const Model* start) {
   const std::vector<uint32_t> counts = result_counts(commands);
-  Model model;
+  std::unique_ptr<Model> owned = start ? start->clone() : std::make_unique<Model>();
+  Model& model = *owned;
+  // Results left in the copy are no longer counted by the host
+  uint32_t value;
+  while (model.pop_result(value)) {
+  }
+  for (int index = 0; index < kRegions; index++) model.set_region(index, Region{});
+  for (int index = 0; index < kWatchpoints; index++) model.set_watchpoint(index, Watchpoint{});
   uint64_t outstanding = 0;
   size_t sent = 0;
   Committed state;
-  uint32_t value;
   while (sent < commands.size()) {
     if (counts[sent] == 0 || outstanding + counts[sent] <= slots) {
       model.push(commands[sent]);

@@ -116,8 +116,10 @@ std::vector<Program> binary32_trap_programs();
 std::vector<uint32_t> result_counts(const std::vector<Command>& commands);
 
 // First command that a host keeping the result-slot rule can never send, because the results it
-// waits for need commands behind it; commands.size() when there is none
-size_t result_rule_break(const std::vector<Command>& commands, uint32_t slots);
+// waits for need commands behind it; commands.size() when there is none. The commands run on a
+// model from reset, or on a copy of start without its regions and watchpoints.
+size_t result_rule_break(const std::vector<Command>& commands, uint32_t slots,
+                         const Model* start = nullptr);
 
 // Legal random program; the same seed and mode give the same program. The mixed mode adds
 // binary32 instructions and binary32 mode changes to the main path, and kMixedTraps also puts

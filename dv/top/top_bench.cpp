@@ -321,8 +321,8 @@ bool TopBench::result_rule_allows(size_t index) {
   return count == 0 || results_outstanding_ + count <= slots_;
 }
 
-void TopBench::check_result_rule() {
-  const size_t index = nvp::result_rule_break(commands_, slots_);
+void TopBench::check_result_rule(const nvp::Model* start) {
+  const size_t index = nvp::result_rule_break(commands_, slots_, start);
   rule_broken_ = index < commands_.size();
   if (rule_broken_) {
     fail("program breaks the result-slot rule: command " + std::to_string(index) + " (" +
@@ -557,7 +557,8 @@ void TopBench::load(const nvp::Program& program, const Traffic& traffic, bool me
   traps_at_load_ = stats_.total();
 }
 
-// More commands for the same model, after an abort. Totals come from a copy of the model.
+// More commands for the same model, after an abort or at an idle point. Totals come from a copy
+// of the model.
 void TopBench::append(const nvp::Program& program) {
   // IRQ_EN goes in before any command of the new program is offered, as in load(). With the
   // old send index left in place, the APB write offered a command from the middle of the new
@@ -570,6 +571,8 @@ void TopBench::append(const nvp::Program& program) {
   program_name_ = program.name;
   commands_ = program.commands;
   result_counts_ = nvp::result_counts(commands_);
+  // The rule check starts from the state the new commands meet, not from reset
+  const std::unique_ptr<nvp::Model> before = model_->clone();
   for (const nvp::Command& command : commands_) model_->push(command);
   reference_.reset();
   plan_ = HostPlan{};
@@ -588,7 +591,7 @@ void TopBench::append(const nvp::Program& program) {
   expected_commits_ = commits_ + more;
   expected_results_ = results_received_ + results;
   expect_trap_end_ = scratch->trapped();
-  check_result_rule();
+  check_result_rule(before.get());
 
   next_command_ = 0;
   command_offered_ = false;

@@ -137,7 +137,7 @@ class TopBench {
   void check_images();
   void check_committed_registers();
   bool result_rule_allows(size_t index);
-  void check_result_rule();
+  void check_result_rule(const nvp::Model* start = nullptr);
   void check_irq_status();
   void check_against_reference();
   void check_trap_point(uint32_t cause, uint32_t element, uint32_t detail, uint32_t position,
