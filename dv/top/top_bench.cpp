@@ -555,6 +555,7 @@ void TopBench::load(const nvp::Program& program, const Traffic& traffic, bool me
   irq_seen_ = false;
   reset_hit_ = false;
   traps_at_load_ = stats_.total();
+  flags_cleared_ = 0;
 }
 
 // More commands for the same model, after an abort or at an idle point. Totals come from a copy

@@ -236,4 +236,5 @@ class TopBench {
   bool freeze_seen_ = false;
   uint64_t freeze_cycle_ = 0;
   uint64_t traps_at_load_ = 0;
+  uint32_t flags_cleared_ = 0;       // FLAGS bits the handler wrote while stopped
 };

@@ -379,15 +379,20 @@ bool TopBench::handle_trap() {
 
   check_trap_point(cause, element, detail, position, cause_word, scalar);
 
-  // Everything allowed before the squash lands, then the image is the model's
+  // Everything allowed before the squash lands, then the image and the flags are the model's
   wait_status(kStatusQuiescent, kStatusQuiescent, kQuiescentPolls, "after trap entry");
   check_images();
+  expect_equal("FLAGS at the trap point", model_->flag_bits(), apb_read(kRegFlags));
 
   // Writes the specification accepts while stopped, and a HALT that must do nothing
   if (int(rng_() % 100) < plan_.stopped_writes_percent) {
     const uint32_t mode = apb_read(kRegMode);
     apb_write(kRegMode, mode);
-    apb_write(kRegFlags, 0);
+    const uint32_t clear = rng_() & 0x1F;
+    apb_write(kRegFlags, clear);
+    model_->clear_flags(clear);
+    flags_cleared_ |= clear;
+    expect_equal("FLAGS after a write while stopped", model_->flag_bits(), apb_read(kRegFlags));
     apb_write(kRegCtrl, kCtrlHalt);
     expect_equal("STATUS after HALT while stopped", status & kStatusStopped,
                  apb_read(kRegStatus) & kStatusStopped);
@@ -497,7 +502,10 @@ void TopBench::check_against_reference() {
     compare("A" + std::to_string(n) + ".ADDR", reference_->areg(n).addr, model_->areg(n).addr);
   }
   compare("MODE", reference_->mode(), model_->mode());
-  compare("FLAGS", reference_->flag_bits(), model_->flag_bits());
+  // A flag the handler cleared while stopped may be missing, never extra
+  compare("FLAGS the handler left alone", reference_->flag_bits() & ~flags_cleared_,
+          model_->flag_bits() & ~flags_cleared_);
+  compare("FLAGS beyond the run without traps", 0, model_->flag_bits() & ~reference_->flag_bits());
   compare("commits", reference_->commits(), model_->commits());
 }
 
