@@ -36,6 +36,7 @@ MODEL_UNITS_SRC := dv/model/nvp_model_fp.cpp dv/model/nvp_model_rot.cpp dv/model
   dv/programs/random_vector.cpp
 
 TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/top/top_host.cpp dv/top/top_traps.cpp \
+  dv/top/top_flags.cpp \
   dv/model/nvp_model.cpp dv/model/nvp_model_trap.cpp dv/programs/programs.cpp \
   dv/programs/random_program.cpp $(MODEL_UNITS_SRC)
 TOP_INCLUDES := -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/programs

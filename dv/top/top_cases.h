@@ -27,3 +27,5 @@ void start(TopBench& bench);
 bool run_program(TopBench& bench, const nvp::Program& program, const Traffic& traffic,
                  const HostPlan& plan = HostPlan{});
 void add_trap_cases(std::map<std::string, Case>& all);
+bool run_with_flag_reads(TopBench& bench, const nvp::Program& program, const Traffic& traffic,
+                         uint32_t seed, const Options& options);

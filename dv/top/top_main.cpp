@@ -264,16 +264,22 @@ std::map<std::string, Case> cases() {
     }
     return passed;
   };
+  // Mixed-format programs run whole, then again in segments with FLAGS read between them
+  auto mixed = [](TopBench& bench, const Options& options, const nvp::Program& program,
+                  uint32_t seed) {
+    const bool whole = run_program(bench, program, Traffic{30, 40});
+    return run_with_flag_reads(bench, program, Traffic{30, 40}, seed, options) && whole;
+  };
   for (uint32_t seed = 1; seed <= kMixedSeeds; seed++) {
-    all["mixed_" + std::to_string(seed)] = [seed](TopBench& bench, const Options&) {
-      return run_program(bench, nvp::random_program(seed, kRandomItems, nvp::RandomMode::kMixed),
-                         Traffic{30, 40});
+    all["mixed_" + std::to_string(seed)] = [seed, mixed](TopBench& bench, const Options& options) {
+      return mixed(bench, options, nvp::random_program(seed, kRandomItems, nvp::RandomMode::kMixed),
+                   seed);
     };
   }
-  all["mixed"] = [](TopBench& bench, const Options& options) {
-    return run_program(bench,
-                       nvp::random_program(options.seed, kRandomItems, nvp::RandomMode::kMixed),
-                       Traffic{30, 40});
+  all["mixed"] = [mixed](TopBench& bench, const Options& options) {
+    return mixed(bench, options,
+                 nvp::random_program(options.seed, kRandomItems, nvp::RandomMode::kMixed),
+                 options.seed);
   };
 
   add_trap_cases(all);
@@ -297,16 +303,16 @@ std::map<std::string, Case> cases() {
   }
   // Every format and unit in one program: Q15, Q31 and binary32 with rotator and
   // permute instructions, loads, stores and mode changes in flight
-  all["random_all"] = [](TopBench& bench, const Options& options) {
-    return run_program(bench,
-                       nvp::random_vector_program(options.seed, kRandomItems, nvp::RandomMode::kMixed),
-                       Traffic{30, 40});
+  all["random_all"] = [mixed](TopBench& bench, const Options& options) {
+    return mixed(bench, options,
+                 nvp::random_vector_program(options.seed, kRandomItems, nvp::RandomMode::kMixed),
+                 options.seed);
   };
   for (uint32_t seed = 1; seed <= kRandomVectorSeeds; seed++) {
-    all["random_all_" + std::to_string(seed)] = [seed](TopBench& bench, const Options&) {
-      return run_program(bench,
-                         nvp::random_vector_program(seed, kRandomItems, nvp::RandomMode::kMixed),
-                         Traffic{30, 40});
+    all["random_all_" + std::to_string(seed)] = [seed, mixed](TopBench& bench,
+                                                              const Options& options) {
+      return mixed(bench, options,
+                   nvp::random_vector_program(seed, kRandomItems, nvp::RandomMode::kMixed), seed);
     };
   }
   return all;
