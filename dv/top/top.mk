@@ -23,7 +23,9 @@ TOP_TESTS := fir biquad \
   trap_last_iterations trap_last_element_wrap trap_circular_wrap trap_chained_consumer \
   trap_buffer_fill trap_r1 trap_r3 trap_r4 trap_r5 trap_r12 trap_2_1 trap_2_1_binary32 \
   trap_2_2 trap_2_3 trap_mixed_1 trap_mixed_2 trap_fp_overflow_group trap_fp_full_horizon \
-  trap_abort trap_reset
+  trap_chained_reduction trap_chained_reduction_watch trap_chained_reduction_random \
+  trap_chained_reduction_binary32 trap_chained_reduction_loops trap_chained_reduction_vmvs \
+  trap_vmvs_interrupt trap_abort trap_reset
 
 # Cases the binary knows that test-top leaves out on purpose: a program from a
 # file, and one random, mixed or vector program on the seed given with +seed=

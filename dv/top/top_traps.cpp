@@ -4,11 +4,13 @@
 #include <utility>
 #include <cstdio>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "Vtb_top.h"
 #include "nvp_asm.h"
 #include "nvp_asm_fp.h"
+#include "nvp_asm_vector.h"
 #include "top_cases.h"
 
 using namespace nvp;
@@ -18,6 +20,7 @@ namespace {
 constexpr uint32_t kRegTrapCause = 0x030;
 constexpr uint32_t kTrapSeeds = 4;
 constexpr uint32_t kTrapMixedSeeds = 2;
+constexpr int kHarnessFailureLimit = 20;
 
 Region deny(uint32_t base, uint32_t words, bool load, bool store) {
   return Region{base, base + 4 * words, true, load, store};
@@ -82,8 +85,23 @@ struct Step {
 // Runs each step from reset and reports the trap points of the whole case
 bool run_steps(TopBench& bench, const Options& options, const std::vector<Step>& steps) {
   bool passed = true;
-  for (const Step& step : steps) {
+  for (size_t index = 0; index < steps.size(); ++index) {
+    const Step& step = steps[index];
+    const int before = bench.failures();
     passed = run_program(bench, with_readout(step.program), step.traffic, step.plan) && passed;
+    if (bench.failures() == before) continue;
+
+    // A failing step is named with its requests, so that it can be run again alone
+    std::string requests;
+    for (uint64_t delay : step.plan.interrupts) requests += " " + std::to_string(delay);
+    std::printf("step %zu of %s failed: interrupts at%s, command gaps %d%%, result stalls %d%%\n",
+                index, step.program.name.c_str(), requests.empty() ? " none" : requests.c_str(),
+                step.traffic.command_gap_percent, step.traffic.result_stall_percent);
+    if (bench.failures() >= kHarnessFailureLimit) {
+      std::printf("%zu later steps not run, the harness stops checking after %d errors\n",
+                  steps.size() - index - 1, kHarnessFailureLimit);
+      break;
+    }
   }
   bench.report_traps(options.results);
   return passed && bench.failures() == 0;
@@ -641,6 +659,298 @@ std::vector<Step> review_2_3_steps() {
   return steps;
 }
 
+// Chained reductions. Each load below faults in its last group while reductions read its
+// destination behind it. The loads step a1 by one vector, so a load's fault address is its
+// base plus four times the element.
+constexpr uint32_t kCountCtrl = 0x2C0;
+constexpr uint32_t kCountPerm = 0x294;
+constexpr uint32_t kCountClear = 1u << 1;
+
+// Values below 2^24 in magnitude, so that a Q31 sum of 64 of them neither saturates nor wraps
+void fill_small(Program& program, uint32_t byte_address, uint32_t words, uint32_t seed) {
+  std::mt19937 random(seed);
+  for (uint32_t i = 0; i < words; ++i) {
+    const int32_t value = static_cast<int32_t>(random()) >> 8;
+    program.tcm_init.push_back({byte_address / 4 + i, static_cast<uint32_t>(value)});
+  }
+}
+
+// VMVS of one element, or a RET in its place so that the result count stays
+Command scalar(bool with_vmvs, uint32_t vs1, uint32_t elem) {
+  return with_vmvs ? vmvs(vs1, elem) : ret(0x5EED0000u | vs1 << 8 | elem);
+}
+
+Command reduce(uint32_t func, uint32_t vd, uint32_t vs1, bool q15, int sat = -1) {
+  PermOptions options;
+  options.q15 = q15;
+  options.sat = sat;
+  return perm(func, vd, vs1, 0, 0, options);
+}
+
+// Four loads and their reductions, every reduction in both formats, and results (VMVS, or RET
+// in its place) taken across the traps. Load 3 strides 64 bytes, so every element sits in one bank and its groups
+// arrive slowly. Load 4 runs at VL 61, so its last group holds lanes 56 to 60.
+Program chained_reduction(const std::string& name, bool with_vmvs) {
+  Program p;
+  p.name = name;
+  fill(p, 0xA000, 64, 101);
+  fill_small(p, 0xA100, 64, 102);
+  fill(p, 0xA200, 64, 103);
+  for (uint32_t elem = 0; elem < kElems; ++elem) {
+    fill(p, 0xC000 + 64 * elem, 1, 105 + elem);
+  }
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0xA000));
+  c.push_back(seta(2, 0xB000));
+  c.push_back(seta(3, 0xC000));
+  c.push_back(ret(0x5EED0001));
+  c.push_back(ret(0x5EED0002));
+
+  c.push_back(vld(8, 1, kUnitStride, false, true, 256));
+  c.push_back(reduce(kVredsum, 9, 8, false, 1));
+  c.push_back(scalar(with_vmvs, 9, 5));
+  c.push_back(reduce(kVredmax, 10, 8, false));
+  c.push_back(reduce(kVredsum, 11, 8, true, 0));
+
+  c.push_back(vld(12, 1, kUnitStride, false, true, 256));
+  c.push_back(reduce(kVredmin, 13, 12, true));
+  c.push_back(reduce(kVredsum, 14, 12, false, 1));
+  c.push_back(scalar(with_vmvs, 14, 63));
+  c.push_back(ret(0x5EED0003));
+
+  c.push_back(vld(15, 3, kStrided, false, false, 0, 64));
+  c.push_back(reduce(kVredmax, 16, 15, true));
+  c.push_back(reduce(kVredmin, 17, 15, false));
+  c.push_back(scalar(with_vmvs, 17, 0));
+
+  c.push_back(setvl(61));
+  c.push_back(vld(18, 1, kUnitStride, false, true, 256));
+  c.push_back(reduce(kVredsum, 19, 18, true, 1));
+  c.push_back(reduce(kVredmax, 20, 18, false));
+  c.push_back(scalar(with_vmvs, 19, 60));
+  c.push_back(scalar(with_vmvs, 20, 61));
+
+  c.push_back(setvl(64));
+  for (uint32_t reg = 9; reg <= 20; ++reg) {
+    if (reg != 12 && reg != 15 && reg != 18) {
+      c.push_back(vst(reg, 2, kUnitStride, false, true, 256));
+    }
+  }
+  c.push_back(geta(1));
+  return p;
+}
+
+// Regions on element 61 of load 1, 56 of load 2, 63 of load 3 and 60 of load 4
+HostPlan reduction_regions() {
+  HostPlan plan;
+  plan.regions.push_back(deny(0xA000 + 4 * 61, 1, true, false));
+  plan.regions.push_back(deny(0xA100 + 4 * 56, 1, true, false));
+  plan.regions.push_back(deny(0xC000 + 64 * 63, 1, true, false));
+  plan.regions.push_back(deny(0xA200 + 4 * 60, 1, true, false));
+  return plan;
+}
+
+// Watchpoints on element 63 of load 1 and element 60 of load 4. The second compares only the
+// offset inside a 256-byte block, so it also matches element 60 of loads 1 and 2, and load 1
+// traps twice.
+HostPlan reduction_watchpoints() {
+  HostPlan plan;
+  plan.watchpoints.push_back(watch_word(0xA000 + 4 * 63, true, false));
+  plan.watchpoints.push_back(Watchpoint{4 * 60, 0xFCu, true, true, false});
+  return plan;
+}
+
+// A binary32 producer feeding reductions. The VFMUL overflows at element 60 and the VQCVTF
+// clamps element 62, which raises invalid, both with the trap enabled. VREDMAX reads the
+// binary32 words as Q31, VREDSUM and VREDMIN read the Q31 conversions.
+Program binary32_reduction(const std::string& name) {
+  Program p;
+  p.name = name;
+  std::mt19937 random(106);
+  for (uint32_t elem = 0; elem < kElems; ++elem) {
+    const uint32_t fraction = static_cast<uint32_t>(random()) & 0x7FFFFF;
+    const uint32_t sign = static_cast<uint32_t>(random()) & 0x80000000u;
+    p.vreg_init.push_back({1, elem, elem == 60 ? 0x7F400000u : 0x3FC00000u | fraction});
+    p.vreg_init.push_back({2, elem, 0x40000000u | (fraction >> 3)});
+    p.vreg_init.push_back({3, elem, sign | (elem == 62 ? 0x40000000u : 0x3E000000u | fraction)});
+  }
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(setmode(mode_bits(kHalfEven, true, kFloatNearest, false, true, true)));
+  c.push_back(vfp(kVfmul, 4, 1, 2, 0));
+  c.push_back(reduce(kVredmax, 5, 4, false));
+  c.push_back(vfp(kVqcvtf, 6, 3, 0, 0));
+  c.push_back(reduce(kVredsum, 7, 6, false, 1));
+  c.push_back(reduce(kVredmin, 8, 6, true));
+  c.push_back(ret(0x5EED0005));
+  c.push_back(setmode(mode_bits(kHalfEven, true)));
+  c.push_back(seta(1, 0x6000));
+  for (uint32_t reg = 4; reg <= 8; ++reg) c.push_back(vst(reg, 1, kUnitStride, false, true, 256));
+  return p;
+}
+
+// Three loop levels, each body with a load and a reduction on it. The innermost reduction is
+// the last entry of all three bodies, so it steps every level. A GETA in the outer body returns
+// a result in each of its two iterations.
+Program loop_reduction(const std::string& name) {
+  Program p;
+  p.name = name;
+  fill(p, 0x6000, 2 * 64, 107);
+  fill_small(p, 0x7000, 6 * 64, 108);
+  fill(p, 0x8000, 12 * 64, 109);
+  set_register(p, 10, 110);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0x6000));
+  c.push_back(seta(2, 0x7000));
+  c.push_back(seta(3, 0x8000));
+  c.push_back(seta(4, 0x9000));
+  c.push_back(loop(2, 11));
+  c.push_back(vld(4, 1, kUnitStride, false, true, 256));
+  c.push_back(reduce(kVredmax, 5, 4, false));
+  c.push_back(geta(1));
+  c.push_back(loop(3, 7));
+  c.push_back(vst(10, 4, kUnitStride, false, true, 256));
+  c.push_back(vld(6, 2, kUnitStride, false, true, 256));
+  c.push_back(reduce(kVredsum, 7, 6, true, 0));
+  c.push_back(loop(2, 3));
+  c.push_back(vld(8, 3, kUnitStride, false, true, 256));
+  c.push_back(reduce(kVredmin, 9, 8, true));
+  c.push_back(reduce(kVredsum, 10, 8, false, 1));
+  for (uint32_t reg : {5u, 7u, 9u, 10u}) c.push_back(vst(reg, 4, kUnitStride, false, true, 256));
+  c.push_back(geta(3));
+  return p;
+}
+
+// The last outer iteration (outer load 1), the last middle iteration of the first and of the
+// last outer iteration (middle loads 2 and 5), the last inner iteration of the second middle
+// iteration (inner load 3) and the very last inner iteration (inner load 11)
+HostPlan loop_reduction_faults() {
+  HostPlan plan;
+  plan.regions.push_back(deny(0x6000 + 256 + 4 * 60, 1, true, false));
+  plan.regions.push_back(deny(0x8000 + 3 * 256 + 4 * 62, 1, true, false));
+  plan.regions.push_back(deny(0x8000 + 11 * 256 + 4 * 57, 1, true, false));
+  plan.watchpoints.push_back(watch_word(0x7000 + 2 * 256 + 4 * 63, true, false));
+  plan.watchpoints.push_back(watch_word(0x7000 + 5 * 256 + 4 * 58, true, false));
+  return plan;
+}
+
+// A VMVS of the last element of a register that a load is writing
+Program vmvs_behind_load() {
+  Program p;
+  p.name = "trap_vmvs_behind_load";
+  fill(p, 0xA000, 64, 114);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0xA000));
+  c.push_back(seta(2, 0xB000));
+  c.push_back(vld(12, 1));
+  c.push_back(vmvs(12, 63));
+  c.push_back(vst(12, 2));
+  return p;
+}
+
+// A VMVS with a reduction of the same source behind it, and a store of the reduction
+Program vmvs_before_reduction() {
+  Program p;
+  p.name = "trap_vmvs_before_reduction";
+  set_register(p, 8, 113);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(2, 0xB000));
+  c.push_back(vmvs(8, 5));
+  c.push_back(reduce(kVredmax, 10, 8, false));
+  c.push_back(vst(10, 2));
+  c.push_back(ret(0x5EED0004));
+  return p;
+}
+
+struct FaultCounts {
+  uint64_t protection = 0;
+  uint64_t binary32 = 0;
+  uint64_t watchpoint = 0;
+};
+
+// Every step must take exactly its faults, and a case with interrupts must take some
+bool run_counted_steps(TopBench& bench, const Options& options, const std::vector<Step>& steps,
+                       const FaultCounts& per_step) {
+  const TrapStats before = bench.trap_stats();
+  bool interrupts = false;
+  for (const Step& step : steps) interrupts = interrupts || !step.plan.interrupts.empty();
+  const bool passed = run_steps(bench, options, steps);
+  const TrapStats& after = bench.trap_stats();
+  auto taken = [&](uint32_t cause) { return after.by_cause[cause] - before.by_cause[cause]; };
+  bench.expect_equal("protection traps", per_step.protection * steps.size(),
+                     taken(kCauseProtection));
+  bench.expect_equal("binary32 traps", per_step.binary32 * steps.size(), taken(kCauseBinary32));
+  bench.expect_equal("watchpoint traps", per_step.watchpoint * steps.size(),
+                     taken(kCauseWatchpoint));
+  if (interrupts && taken(kCauseInterrupt) == 0) bench.fail("no interrupt trap taken");
+  return passed && bench.failures() == 0;
+}
+
+// The program alone with COUNT5 cleared at load and read at the first trap, which shows how
+// many groups the permute unit took before the producer's fault. The case fails when none did,
+// because then no reduction was reading the earlier groups.
+bool permute_groups_before_trap(TopBench& bench, const Options& options, const Step& step) {
+  start(bench);
+  bench.apb_write(kCountCtrl, kCountClear);
+  bench.load(with_readout(step.program), step.traffic, false, step.plan);
+  const uint64_t limit = bench.cycle() + 20000;
+  while (!bench.trap_seen() && bench.cycle() < limit) bench.tick();
+  uint32_t groups = 0;
+  if (bench.trap_seen()) {
+    groups = bench.apb_read(kCountPerm);
+  } else {
+    bench.fail("no trap within 20000 cycles");
+  }
+  const bool passed = bench.run(kCycleBound);
+
+  char line[200];
+  std::snprintf(line, sizeof line, "%s permute groups taken before the first trap %u\n",
+                options.test.c_str(), groups);
+  std::fputs(line, stdout);
+  if (FILE* file = std::fopen(options.results.c_str(), "a")) {
+    std::fputs(line, file);
+    std::fclose(file);
+  } else {
+    bench.fail("cannot write " + options.results);
+  }
+  if (groups == 0) bench.fail("no permute group taken before the first trap");
+  return passed && bench.failures() == 0;
+}
+
+// The faults alone, then with slow results, then under an interrupt at every few cycles of a
+// sweep, a third of them held through the resume
+std::vector<Step> reduction_steps(const Program& program, const HostPlan& faults,
+                                  uint64_t last_delay, uint64_t every) {
+  std::vector<Step> steps;
+  steps.push_back(Step{program, faults, Traffic{}});
+  steps.push_back(Step{program, faults, Traffic{0, 60}});
+  HostPlan held = faults;
+  held.hold_request_percent = 30;
+  sweep(steps, program, held, 10, last_delay, every);
+  return steps;
+}
+
+// Interrupts at seeded cycles, one to three per run, across the whole program
+std::vector<Step> random_interrupt_steps(const Program& program, const HostPlan& faults,
+                                         uint32_t seed, int runs, uint64_t last_delay) {
+  std::mt19937 random(seed);
+  std::vector<Step> steps;
+  for (int run = 0; run < runs; ++run) {
+    Step step{program, faults, Traffic{static_cast<int>(random() % 30),
+                                       static_cast<int>(random() % 50)}};
+    for (uint32_t count = 1 + random() % 3; count > 0; --count) {
+      step.plan.interrupts.push_back(10 + random() % last_delay);
+    }
+    std::sort(step.plan.interrupts.begin(), step.plan.interrupts.end());
+    steps.push_back(step);
+  }
+  return steps;
+}
+
 // ABORT while running and while trapped, each followed by a program that must run normally
 bool trap_abort(TopBench& bench, const Options& options) {
   Program after = random_program(300, 60);
@@ -792,6 +1102,52 @@ void add_trap_cases(std::map<std::string, Case>& all) {
       return trap_mixed(bench, options, seed);
     };
   }
+  all["trap_chained_reduction"] = [](TopBench& bench, const Options& options) {
+    const Program program = chained_reduction(options.test, false);
+    const bool passed = permute_groups_before_trap(
+        bench, options, Step{program, reduction_regions(), Traffic{}});
+    const std::vector<Step> steps = reduction_steps(program, reduction_regions(), 300, 3);
+    return run_counted_steps(bench, options, steps, FaultCounts{4, 0, 0}) && passed;
+  };
+  all["trap_chained_reduction_watch"] = [](TopBench& bench, const Options& options) {
+    const Program program = chained_reduction(options.test, false);
+    const std::vector<Step> steps = reduction_steps(program, reduction_watchpoints(), 300, 3);
+    return run_counted_steps(bench, options, steps, FaultCounts{0, 0, 4});
+  };
+  all["trap_chained_reduction_random"] = [](TopBench& bench, const Options& options) {
+    HostPlan both = reduction_regions();
+    both.watchpoints = reduction_watchpoints().watchpoints;
+    const Program program = chained_reduction(options.test, false);
+    const std::vector<Step> steps =
+        random_interrupt_steps(program, both, options.seed + 111, 40, 700);
+    return run_counted_steps(bench, options, steps, FaultCounts{4, 0, 4});
+  };
+  all["trap_chained_reduction_binary32"] = [](TopBench& bench, const Options& options) {
+    const Program program = binary32_reduction(options.test);
+    const bool passed =
+        permute_groups_before_trap(bench, options, Step{program, HostPlan{}, Traffic{}});
+    const std::vector<Step> steps = reduction_steps(program, HostPlan{}, 120, 2);
+    return run_counted_steps(bench, options, steps, FaultCounts{0, 2, 0}) && passed;
+  };
+  all["trap_chained_reduction_loops"] = [](TopBench& bench, const Options& options) {
+    const Program program = loop_reduction(options.test);
+    std::vector<Step> steps = reduction_steps(program, loop_reduction_faults(), 240, 4);
+    const std::vector<Step> random =
+        random_interrupt_steps(program, loop_reduction_faults(), options.seed + 112, 24, 1500);
+    steps.insert(steps.end(), random.begin(), random.end());
+    return run_counted_steps(bench, options, steps, FaultCounts{3, 0, 2});
+  };
+  all["trap_vmvs_interrupt"] = [](TopBench& bench, const Options& options) {
+    std::vector<Step> steps;
+    sweep(steps, vmvs_behind_load(), HostPlan{}, 4, 60, 1);
+    sweep(steps, vmvs_before_reduction(), HostPlan{}, 4, 40, 1);
+    return run_counted_steps(bench, options, steps, FaultCounts{});
+  };
+  all["trap_chained_reduction_vmvs"] = [](TopBench& bench, const Options& options) {
+    const Program program = chained_reduction(options.test, true);
+    const std::vector<Step> steps = reduction_steps(program, reduction_regions(), 300, 3);
+    return run_counted_steps(bench, options, steps, FaultCounts{4, 0, 0});
+  };
   all["trap_abort"] = trap_abort;
   all["trap_reset"] = trap_reset;
 }
