@@ -7,7 +7,7 @@ Each row is a fault they showed with a concrete case, the fix now in the
 design or the specification, and the tests that cover it. Unit tests are
 named ``unit-<folder>`` after their folder in ``dv/unit``, and the other
 names are top-level cases or ``make`` targets. Every test named here passed
-in the last full ``make test`` run on this tree, which had no known failures.
+in the last full ``make test`` run on this tree.
 
 .. list-table::
    :header-rows: 1

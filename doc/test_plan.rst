@@ -7,8 +7,9 @@ C++ reference model side by side, checks the committed loop, address and mode
 state at every commit, every result on the result port, and the final
 register and TCM images. The hardest units also have testbenches of their own.
 ``make test`` runs all of them and closes with a count. Every test listed
-below passed in the last full ``make test`` run on this tree. The case under
-"Planned cases" has not been written and was not run.
+below passed in the last full ``make test`` run on this tree, except
+``trap_vmvs_interrupt`` and ``trap_chained_reduction_vmvs``, which fail for the
+reason given under "Known failures" and are listed in ``dv/known_failures.txt``.
 
 Tests
 -----
@@ -105,7 +106,9 @@ fp_trap_invalid     element 5, taken and resumed by the host model, alone and
 mixed_1 to _4       Random programs that mix Q15, Q31 and binary32 with loads,
                     stores and mode changes in flight, trap enables included.
                     Operands include binary32 zeros, subnormals, extremes and
-                    NaNs. Another seed runs with ``+test=mixed +seed=N``
+                    NaNs. Each program runs whole and then in segments with
+                    FLAGS read between them (see "Sticky flags"). Another seed
+                    runs with ``+test=mixed +seed=N``
 =================== ============================================================
 
 The directed programs are the cases from ``loops_two_levels`` to
@@ -118,6 +121,27 @@ the end, and the result-slot rule exactly. A program that breaks the rule
 fails at load with the first command a rule-keeping host could never send.
 Loop bodies in the directed and random programs are sized so that they keep
 it.
+
+Sticky flags
+~~~~~~~~~~~~
+
+A random program that mixes formats raises every sticky flag somewhere, so one
+FLAGS read at its end shows little. The
+``mixed_*`` and ``random_all_*`` cases therefore run their program a second
+time in segments, after the whole run. A segment ends 10 to 40 commands after
+the previous one, at a point where no loop body is open, so the unit goes idle
+there. At each end the harness compares FLAGS with the model, as at the end of
+every run, then clears all flags or a random subset with a write of FLAGS,
+reads the value left and sends the next segment. A program gives 22 to 26
+reads (``make test-top`` writes the count of each case to
+``build/top/results.txt``), and the case fails unless every flag was read both
+set and clear. The result-slot rule of a segment is checked from the model's
+state at its start.
+
+The specification leaves open how many cycles after a group's write its flags
+are set. The harness reads FLAGS 64 cycles after STATUS.IDLE at the end of a
+segment, and right after STATUS.QUIESCENT at a trap point (see "Traps"), so a
+design that set flags later than that would fail these reads.
 
 Kernels
 -------
@@ -236,8 +260,10 @@ random_vector_1 to _4   Random programs with every rotator mode and permute
                         on a producer from the last six instructions
 random_all_1 to _4      The same with the mixed-format items as well, so Q15,
                         Q31 and binary32 instructions, mode changes, rotator
-                        and permute instructions meet in one program. Another
-                        seed runs with ``+test=random_all +seed=N``
+                        and permute instructions meet in one program. Each
+                        runs whole and then in segments with FLAGS reads, as
+                        ``mixed_1`` to ``_4`` do. Another seed runs with
+                        ``+test=random_all +seed=N``
 fft-accuracy,           SNR of the FFT output against numpy.fft scaled the same
 fft-accuracy-model      way, on the design's and on the model's output. Target
                         120 dB at 1,024 points (design review R8), 4,096 points
@@ -282,8 +308,8 @@ Traps
 The host model in the top-level harness answers every trap the way a driver
 would. It enables IRQ_EN.TRAP and HALT, and when ``irq_o`` rises it reads
 STATUS, IRQ_STATUS and the trap record, checks them against the model, waits
-for STATUS.QUIESCENT, compares the whole TCM and register file with the model,
-removes the cause, clears IRQ_STATUS and writes CTRL.RESUME.
+for STATUS.QUIESCENT, compares the whole TCM, the register file and FLAGS with
+the model, removes the cause, clears IRQ_STATUS and writes CTRL.RESUME.
 
 For a protection fault or a watchpoint the model predicts the trapping
 instruction, the element, the detail, the taken flags, TRAP_POS and the
@@ -295,8 +321,10 @@ model below it. The model then stops there and runs the elements below the
 point. A region fault is removed by opening every region that denies the
 element, and a watchpoint is left in place because the taken flag suppresses
 it on resume. With a chance set per case the handler then arms a new region or
-watchpoint elsewhere, writes MODE, FLAGS and CTRL.HALT while trapped, or leaves
-``irq_req_i`` high through the resume, which must trap again at once.
+watchpoint elsewhere, writes MODE and CTRL.HALT while trapped and clears a
+random subset of FLAGS (checking the value left), or leaves ``irq_req_i`` high
+through the resume, which must trap again at once. The clears keep the FLAGS
+reads of ``trap_mixed_1`` and ``_2`` from settling at every flag set.
 
 Requests come at seeded cycles. An interrupt is held until a trap with cause 4
 is taken, and a request that a fault trap overtook is raised again after the
@@ -313,7 +341,9 @@ case.
 At the end of every run the trapped model's TCM, registers, accumulators,
 address registers, MODE, FLAGS and commit count must equal those of a second
 model that ran the same program without any trap, and the design's TCM,
-registers and committed state must equal the trapped model's. The design's
+registers and committed state must equal the trapped model's. A flag that the
+handler cleared may be missing from the trapped model's FLAGS, and no flag may
+be extra. The design's
 accumulators have no backdoor, so every trap program ends with three readouts
 of accumulator vector 0 at VL 64, which reach every entry of every lane: bits
 31 to 62 and 48 to 79 in Q31 format and bits 15 to 30 in Q15 format, with
@@ -380,25 +410,88 @@ requests do not pile up behind a trap and hold the unit at one point.
 ``trap_random_3_piled`` and ``trap_fir_piled`` run without that pause, with
 the traffic of their base cases, because the piled-up schedule found failures
 of its own. A case that fails for a known reason is listed with its first
-failure in ``dv/known_failures.txt``, and ``make test`` counts it apart. The
-list is empty on this tree.
+failure in ``dv/known_failures.txt``, and ``make test`` counts it apart. A
+failing run of a directed trap case prints its step number and its interrupt
+cycles, so that it can be repeated alone.
 
 For a binary32 trap the model predicts the point as for a fault, and the host
 resumes without changing anything, so the trapping element writes its default
 result on resume. The run without traps that every run is compared with
 resumes its own binary32 traps in the same way.
 
-Planned cases
--------------
+Chained reductions
+~~~~~~~~~~~~~~~~~~
 
-One case of the trap plan has not been written.
+A reduction writes its output only after it has read every group of its
+source, so when it is chained behind a producer that traps in its last group,
+it has already read the earlier groups and must be squashed and run again in
+full after the resume. The cases below put VREDSUM, VREDMAX and VREDMIN in
+Q31 and Q15 format, saturating and wrapping, behind such producers. Each one
+states the traps every run must take, and the case fails on any other count or
+when its interrupt runs take no interrupt at all.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
+``trap_chained_reduction``
+    Four loads, each with a region on an element of its last group (61, 56,
+    63, and 60 at VL 61), each read by two or three reductions behind it. The
+    third load strides 64 bytes into one bank, so its groups arrive slowly.
+    Nine results (RET and GETA) are taken across the traps. The program runs
+    alone, with 60% result stalls, and under an interrupt at every third cycle
+    of a 290-cycle sweep, a third of them held through the resume, with 4
+    protection traps per run. A first run reads COUNT5 at its first trap and
+    fails unless the permute unit had taken a group of the chained VREDSUM by
+    then (it reads 3).
+``trap_chained_reduction_watch``
+    The same program and runs with watchpoints on element 63 of the first load
+    and on element 60 of the first, second and fourth loads (one watchpoint on
+    an offset mask), 4 watchpoint traps per run.
+``trap_chained_reduction_random``
+    The regions and watchpoints together, so the fourth load faults and then
+    hits its watchpoint at the same element, under one to three interrupts at
+    seeded cycles in each of 40 runs with seeded command gaps and result
+    stalls. Every run takes 4 protection and 4 watchpoint traps.
+``trap_chained_reduction_binary32``
+    A VFMUL with TRAP_OVF that overflows at element 60 feeds a VREDMAX, which
+    reads its binary32 words as Q31, and a VQCVTF with TRAP_INV that clamps
+    element 62 feeds a Q31 VREDSUM and a Q15 VREDMIN. Alone, with slow
+    results, and under an interrupt at every second cycle of a 110-cycle
+    sweep, with 2 binary32 traps per run. COUNT5 reads 5 at the first trap.
+``trap_chained_reduction_loops``
+    Three loop levels of 2, 3 and 2 iterations, each body a load with a
+    reduction on it, and the innermost reduction is the last entry of all
+    three bodies. Regions sit in the last outer iteration, in the last inner
+    iteration of the second middle iteration and in the very last inner
+    iteration, and watchpoints in the last middle iteration of each outer
+    iteration, so every run takes 3 protection and 2 watchpoint traps. The
+    program runs alone, with slow results, under an interrupt at every fourth
+    cycle of a 230-cycle sweep and in 24 runs with seeded interrupts.
+``trap_chained_reduction_vmvs``
+    ``trap_chained_reduction`` with its five reduction results returned by
+    VMVS instead of RET. It fails (see "Known failures").
+``trap_vmvs_interrupt``
+    A VMVS of element 63 behind the load that writes it, and a VMVS of
+    element 5 with a VREDMAX of the same register behind it, each under an
+    interrupt at every cycle of a sweep. It fails (see "Known failures").
 
-   * - Case
-     - Test
-   * - Chained reduction
-     - A VREDSUM chained behind a load that faults in its last group. The MAC
-       form of this case is ``trap_chained_consumer``.
+The COUNT5 figures and the trap counts of every case are written to
+``build/top/results.txt`` by ``make test-top``.
+
+Known failures
+--------------
+
+VMVS under a host interrupt fails in two ways. ``trap_chained_reduction``,
+which returns the same results by RET instead, passes.
+
+- In ``trap_vmvs_interrupt``, the program VLD v12, VMVS v12[63], VST v12 with
+  an interrupt raised 18 to 25 cycles after load (steps 14 to 21) traps at the
+  VMVS with TRAP_CAUSE element 8 to 56. The interrupt rule allows an element
+  above 0 only on a load, a store or a binary32 instruction with a trap
+  enabled, so the expected element is 0. The resumed run then ends with the
+  right image.
+- In the same case, the program VMVS v8[5], VREDMAX v10 from v8, VST v10 with
+  an interrupt raised 8 cycles after load (step 61) traps at the VST, element
+  0, after the VREDMAX has committed. STATUS stays at 0x5 (BUSY and TRAPPED)
+  and QUIESCENT never rises, v10 keeps its old contents where the model
+  expects the maximum of v8 in every element, and nothing commits after the
+  resume. ``trap_chained_reduction_vmvs`` meets the same hang with an
+  interrupt 52 cycles after load (step 16), at the second load behind the
+  first VMVS.

@@ -688,8 +688,9 @@ Command reduce(uint32_t func, uint32_t vd, uint32_t vs1, bool q15, int sat = -1)
 }
 
 // Four loads and their reductions, every reduction in both formats, and results (VMVS, or RET
-// in its place) taken across the traps. Load 3 strides 64 bytes, so every element sits in one bank and its groups
-// arrive slowly. Load 4 runs at VL 61, so its last group holds lanes 56 to 60.
+// in its place) taken across the traps. Load 3 strides 64 bytes, so every element sits in one
+// bank and its groups arrive slowly. Load 4 runs at VL 61, so its last group holds lanes 56
+// to 60.
 Program chained_reduction(const std::string& name, bool with_vmvs) {
   Program p;
   p.name = name;

@@ -126,7 +126,7 @@ read_slang, eqy) are taken from the machine. `make synth` needs the OpenROAD flo
 | Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case | 16 cycles | at most 32 | `make test` (trap_* and fp_trap_* cases; an assertion in nvp_trap_ctrl also bounds it) |
 | AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,506 elements, no mismatch | bit-exact | `make test` (unit-fma) |
-| Unit, top-level, model and accuracy tests | 111 passed, 0 failed, no known failures | all pass | `make test` |
+| Unit, top-level, model and accuracy tests | 116 passed, 0 failed, 2 known failures (`trap_vmvs_interrupt`, `trap_chained_reduction_vmvs`) | all pass | `make test` |
 | Mutants (30 drawn over all units) | 28 killed, M24 proved equivalent by eqy, M05 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Cells after synthesis for IHP SG13G2 | 683,165 standard cells and 67 SRAM macros, before the binary32, rotator, permute, trap and AXI logic were added | none | `make synth` |
 | Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +0.88 ns on the same earlier build, after gain buffering and with no wires | 0 ns or more | `make synth` |
@@ -160,8 +160,12 @@ built yet, or a weakness that is known.
   uncertainty (0.3 ns setup, 0.1 ns hold) are working assumptions, not figures
   of the specification.
 - Coverage and formal proofs have not been run.
-- The chained reduction whose producer traps (a VREDSUM behind a load that
-  faults in its last group) is planned in the test plan but not written.
+- `trap_vmvs_interrupt` fails. A host interrupt that stops at a VMVS reports
+  a trap element of 8 to 56 where the specification allows only 0, and one
+  that stops at the instruction behind a VMVS leaves STATUS.QUIESCENT low,
+  an older reduction's register unwritten and the unit hung after the resume.
+  `trap_chained_reduction_vmvs` fails on the same hang. The reproducible cases
+  are given in doc/test_plan.rst, "Known failures".
 - Mutant M05 (a loop bound in the scoreboard read one bit past the end of its
   input) survives and is waived. The extra read is X, so the mutant cannot
   change anything in simulation. It has not been proved equivalent with eqy.
@@ -184,8 +188,10 @@ built yet, or a weakness that is known.
   chosen by the testbench.
 - The biquad kernel's coefficients lie in [-1, 1), so typical EQ sections with
   a1 near -2 (which need a coefficient shift) are not exercised.
-- The mixed-format random programs end with every sticky flag set, so their
-  final FLAGS check is weak. The fp_* directed cases check FLAGS per case.
+- The specification does not say how soon after a group's write its sticky
+  flags are set. The harness reads FLAGS right after STATUS.QUIESCENT at a
+  trap point and 64 cycles after STATUS.IDLE at an idle point, a latency
+  chosen by the testbench.
 - The unit testbench of nvp_loop and its model have the same author. The
   top-level model was written from the specification alone.
 - The loop sequencer loses one cycle each time a filling pass branches back
