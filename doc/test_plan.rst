@@ -126,11 +126,10 @@ Sticky flags
 ~~~~~~~~~~~~
 
 A random program that mixes formats raises every sticky flag somewhere, so one
-FLAGS read at its end shows little. The
-``mixed_*`` and ``random_all_*`` cases therefore run their program a second
-time in segments, after the whole run. A segment ends 10 to 40 commands after
-the previous one, at a point where no loop body is open, so the unit goes idle
-there. At each end the harness compares FLAGS with the model, as at the end of
+FLAGS read at its end shows little. The ``mixed_*`` and ``random_all_*`` cases
+therefore run their program a second time in segments, after the whole run. A
+segment ends 10 to 40 commands after the previous one, at a point where no
+loop body is open, so the unit goes idle there. At each end the harness compares FLAGS with the model, as at the end of
 every run, then clears all flags or a random subset with a write of FLAGS,
 reads the value left and sends the next segment. A program gives 22 to 26
 reads (``make test-top`` writes the count of each case to
@@ -343,11 +342,10 @@ address registers, MODE, FLAGS and commit count must equal those of a second
 model that ran the same program without any trap, and the design's TCM,
 registers and committed state must equal the trapped model's. A flag that the
 handler cleared may be missing from the trapped model's FLAGS, and no flag may
-be extra. The design's
-accumulators have no backdoor, so every trap program ends with three readouts
-of accumulator vector 0 at VL 64, which reach every entry of every lane: bits
-31 to 62 and 48 to 79 in Q31 format and bits 15 to 30 in Q15 format, with
-floor rounding and wrap. Bits 0 to 14 are not compared.
+be extra. The design's accumulators have no backdoor, so every trap program
+ends with three readouts of accumulator vector 0 at VL 64, which reach every
+entry of every lane: bits 31 to 62 and 48 to 79 in Q31 format and bits 15 to
+30 in Q15 format, with floor rounding and wrap. Bits 0 to 14 are not compared.
 
 ======================= ========================================================
 Test                    What it covers
