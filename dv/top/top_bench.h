@@ -152,7 +152,7 @@ class TopBench {
   void check_images();
   void check_committed_registers();
   bool result_rule_allows(size_t index);
-  void check_result_rule();
+  void check_result_rule(const nvp::Model* start = nullptr);
   void check_irq_status();
   void check_against_reference();
   void check_trap_point(uint32_t cause, uint32_t element, uint32_t detail, uint32_t position,
@@ -254,4 +254,5 @@ class TopBench {
   bool freeze_seen_ = false;
   uint64_t freeze_cycle_ = 0;
   uint64_t traps_at_load_ = 0;
+  uint32_t flags_cleared_ = 0;       // FLAGS bits the handler wrote while stopped
 };
