@@ -42,3 +42,7 @@ export HOLD_SLACK_MARGIN = 0.2
 # cycle) and the effect records of nvp_loop_commit (4,128 bits) are flop
 # queues on purpose, so we raise the limit above them. The RAMs stay macros.
 export SYNTH_MEMORY_MAX_BITS = 6144
+
+# The speed script's five resynthesis rounds take hours on a design of this
+# size, so ABC maps for area and OpenROAD repairs timing afterwards.
+export ABC_AREA = 1
