@@ -103,7 +103,11 @@ Squash and resume
 
 During a trap entry ``freeze_i`` stops new requests of instructions that can
 trap and ``hold_i`` then stops every new request, while a request that already
-holds some grants (``rd_started_i``) may finish. A squash cuts the window back
+holds some grants (``rd_started_i``) may finish. An instruction that can trap
+loses that mark when it commits. This matters only for a VMVS, which clears
+groups it has not read yet and can commit with reads still to issue. Those
+reads must go ahead while the unit is trapped, or STATUS.QUIESCENT would never
+rise. A squash cuts the window back
 to the trapping instruction, and squashed slots left in the unit queues are
 popped without a request. ``resume_i`` empties the window and every unit queue
 and sets every ready bit. A resumed instruction starts at the group of its

@@ -149,9 +149,9 @@ dispatch. An element at or above VL gives 0.
 The groups clear in this order: groups below the element's group as they
 arrive, then, once the element has been read, the later groups from the top
 down, and the element's group last. Until the element is read, every cleared
-group is an arrived one, so a host interrupt that stops at the VMVS finds its
-trap point at or below the element's group and the resumed VMVS reads the
-element again. After the element is read, the element's group stays uncleared
+group is an arrived one. A host interrupt that stops at the VMVS puts its
+trap point at element 0 (``dispatched_o.whole`` of nvp_issue marks it), and the
+resumed VMVS reads the element again. After the element is read, the element's group stays uncleared
 until every other group has cleared, so the instruction goes from that state
 straight to fully cleared and the trap point can no longer fall past the
 element. For example, at VL 64 with element 20, groups 0 and 1 clear as they

@@ -7,9 +7,9 @@ C++ reference model side by side, checks the committed loop, address and mode
 state at every commit, every result on the result port, and the final
 register and TCM images. The hardest units also have testbenches of their own.
 ``make test`` runs all of them and closes with a count. Every test listed
-below passed in the last full ``make test`` run on this tree, except
-``trap_vmvs_interrupt`` and ``trap_chained_reduction_vmvs``, which fail for the
-reason given under "Known failures" and are listed in ``dv/known_failures.txt``.
+below passed in the last full ``make test`` run on this tree. A test that
+fails is listed with its reason in ``dv/known_failures.txt`` and in the
+README's known issues.
 
 Tests
 -----
@@ -464,11 +464,14 @@ when its interrupt runs take no interrupt at all.
     cycle of a 230-cycle sweep and in 24 runs with seeded interrupts.
 ``trap_chained_reduction_vmvs``
     ``trap_chained_reduction`` with its five reduction results returned by
-    VMVS instead of RET. It fails (see "Known failures").
+    VMVS instead of RET.
 ``trap_vmvs_interrupt``
     A VMVS of element 63 behind the load that writes it, and a VMVS of
     element 5 with a VREDMAX of the same register behind it, each under an
-    interrupt at every cycle of a sweep. It fails (see "Known failures").
+    interrupt at every cycle of a sweep. It found two faults, both fixed: an
+    interrupt stopped a VMVS at element 8 to 56 instead of 0, and a committed
+    VMVS with groups still to read waited for the resume to read them, so the
+    reduction behind it never wrote and STATUS.QUIESCENT never rose.
 
 The COUNT5 figures and the trap counts of every case are written to
 ``build/top/results.txt`` by ``make test-top``.
@@ -583,24 +586,3 @@ check.
 The ``fir`` and ``biquad`` cases stay as they were. They write the output
 files for ``fir-accuracy`` and ``biquad-accuracy`` and report the testbench
 measurement from the first to the last multiply group.
-
-Known failures
---------------
-
-VMVS under a host interrupt fails in two ways. ``trap_chained_reduction``,
-which returns the same results by RET instead, passes.
-
-- In ``trap_vmvs_interrupt``, the program VLD v12, VMVS v12[63], VST v12 with
-  an interrupt raised 18 to 25 cycles after load (steps 14 to 21) traps at the
-  VMVS with TRAP_CAUSE element 8 to 56. The interrupt rule allows an element
-  above 0 only on a load, a store or a binary32 instruction with a trap
-  enabled, so the expected element is 0. The resumed run then ends with the
-  right image.
-- In the same case, the program VMVS v8[5], VREDMAX v10 from v8, VST v10 with
-  an interrupt raised 8 cycles after load (step 61) traps at the VST, element
-  0, after the VREDMAX has committed. STATUS stays at 0x5 (BUSY and TRAPPED)
-  and QUIESCENT never rises, v10 keeps its old contents where the model
-  expects the maximum of v8 in every element, and nothing commits after the
-  resume. ``trap_chained_reduction_vmvs`` meets the same hang with an
-  interrupt 52 cycles after load (step 16), at the second load behind the
-  first VMVS.

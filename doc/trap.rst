@@ -42,7 +42,9 @@ have all cleared when every group below its count is marked. A request that
 already holds some of its register file grants must still be allowed to
 finish, since the collector has opened an entry for it, so nvp_vrf exports
 ``rd_started_o`` and we only decide while H has no started request. If a
-fault turns up among those groups it wins. If H has issued every group it
+fault turns up among those groups it wins. A VMVS is the one horizon
+instruction that cannot fault, and it is stopped at element 0 whatever it has
+issued, so that the resume runs it whole. If H has issued every group it
 clears, the horizon moves on, and we look again. With no uncleared
 instruction left, the trap point is the window's tail tag, the next
 instruction to dispatch.

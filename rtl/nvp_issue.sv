@@ -171,6 +171,7 @@ module nvp_issue
   assign dispatched_o.tag = tail_q;
   assign dispatched_o.groups = disp_i.groups;
   assign dispatched_o.may_trap = disp_may_trap;
+  assign dispatched_o.whole = disp_i.uop.unit == NVP_UNIT_PERM && disp_i.uop.func == NVP_PERM_VMVS;
 
   // Ready bits
   nvp_issue_scoreboard #(
@@ -311,6 +312,12 @@ module nvp_issue
       if (done_i[p].valid) begin
         done_d[done_i[p].tag[SlotW-1:0]] = 1'b1;
       end
+    end
+
+    // A committed VMVS may still have groups to read, and no trap can stop it
+    // any more, so it must not wait for the resume to issue them.
+    if (commit_i.valid) begin
+      may_trap_d[commit_i.tag[SlotW-1:0]] = 1'b0;
     end
 
     if (disp_fire) begin

@@ -351,6 +351,7 @@ package nvp_pkg;
     nvp_tag_t tag;
     logic [NVP_GROUP_W:0] groups;
     logic may_trap;
+    logic whole;
   } nvp_dispatched_t;
 
   // Group passed its last trap check

@@ -11,8 +11,9 @@ module nvp_trap_commit
     input logic clk_i,
     input logic rst_ni,
 
-    input  nvp_dispatched_t                  dispatched_i,
     /* verilator lint_off UNUSEDSIGNAL */
+    // The interrupt point of a VMVS is nvp_trap_ctrl's
+    input  nvp_dispatched_t                  dispatched_i,
     // The suppress flags of a resume belong to the units
     input  nvp_resume_t                      disp_resume_i,
     // Cause, detail and lane go to the trap record in nvp_trap_ctrl

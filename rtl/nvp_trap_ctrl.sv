@@ -96,11 +96,13 @@ module nvp_trap_ctrl
   fault_t [Slots-1:0] fault_q;
   logic [Slots-1:0] elem_valid_q;
   logic [Slots-1:0][31:0] elem_value_q;
+  logic [Slots-1:0] whole_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q <= '0;
       elem_valid_q <= '0;
+      whole_q <= '0;
     end else begin
       for (int p = 0; p < NVP_CPORTS; p++) begin
         if (clear_i[p].valid && clear_i[p].fault) begin
@@ -126,6 +128,7 @@ module nvp_trap_ctrl
       if (dispatched_i.valid) begin
         fault_q[dispatched_i.tag[SlotW-1:0]] <= '0;
         elem_valid_q[dispatched_i.tag[SlotW-1:0]] <= 1'b0;
+        whole_q[dispatched_i.tag[SlotW-1:0]] <= dispatched_i.whole;
       end
     end
   end
@@ -211,8 +214,13 @@ module nvp_trap_ctrl
   assign same_horizon = res_live_q && res_disp_q && (horizon_i.tag == res_tag_q);
   assign same_next = res_live_q && !res_disp_q;
 
+  // A VMVS holds the horizon but cannot fault, so an interrupt stops it at
+  // its start (or its resume element) and the resume runs it whole again.
   always_comb begin
     interrupt_elem = elem_t'({issued[NVP_GROUP_W-1:0], {NVP_LANE_W{1'b0}}});
+    if (whole_q[horizon_slot]) begin
+      interrupt_elem = '0;
+    end
     if (same_horizon && res_elem_q > interrupt_elem) begin
       interrupt_elem = res_elem_q;
     end

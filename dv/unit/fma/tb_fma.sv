@@ -412,6 +412,7 @@ module tb_fma;
     dispatched.tag = tag;
     dispatched.groups = 4'(groups);
     dispatched.may_trap = may_trap;
+    dispatched.whole = 1'b0;
     @(negedge clk);
     dispatched = '0;
   endtask

@@ -673,6 +673,7 @@ module tb_trap;
       dispatched.tag = tail_tag;
       dispatched.groups = 4'(inst.prog.groups);
       dispatched.may_trap = inst.prog.may_trap;
+      dispatched.whole = 1'b0;
       window.push_back(inst);
       tail_tag++;
     end

@@ -167,12 +167,6 @@ built yet, or a weakness that is known.
   uncertainty (0.3 ns setup, 0.1 ns hold) are working assumptions, not figures
   of the specification.
 - Coverage and formal proofs have not been run.
-- `trap_vmvs_interrupt` fails. A host interrupt that stops at a VMVS reports
-  a trap element of 8 to 56 where the specification allows only 0, and one
-  that stops at the instruction behind a VMVS leaves STATUS.QUIESCENT low,
-  an older reduction's register unwritten and the unit hung after the resume.
-  `trap_chained_reduction_vmvs` fails on the same hang. The reproducible cases
-  are given in doc/test_plan.rst, "Known failures".
 - Mutant M05 (a loop bound in the scoreboard read one bit past the end of its
   input) survives and is waived. The extra read is X, so the mutant cannot
   change anything in simulation. It has not been proved equivalent with eqy.
