@@ -1,0 +1,49 @@
+# Proofs on the formal harness. Each task keeps its own assertions.
+[tasks]
+pdr
+read
+write
+lanes
+
+[options]
+pdr: mode prove
+read: mode bmc
+read: depth 8
+write: mode bmc
+write: depth 10
+lanes: mode bmc
+lanes: depth 10
+timeout 280
+multiclock off
+
+[engines]
+pdr: abc pdr
+read: abc bmc3
+write: abc bmc3
+lanes: abc bmc3
+
+[script]
+read_slang -DSYNTHESIS -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+prep -top nvp_formal_top
+pdr: chformal -assert -remove c:* c:*DispatchTag* %d
+read: chformal -assert -remove c:* c:*ReadAfterWrite* c:*WriteInOrder* %u %d
+write: chformal -assert -remove c:*ReadAfterWrite* c:*WriteInOrder* c:*ElementGroup* c:*NoGroupSkipped* %u %u %u
+lanes: chformal -assert -remove c:* c:*ElementGroup* c:*NoGroupSkipped* %u %d
+
+[files]
+../../rtl/nvp_assert.svh
+../../rtl/nvp_pkg.sv
+../../rtl/nvp_ram_2p.sv
+../../rtl/nvp_issue_queue.sv
+../../rtl/nvp_issue_scoreboard.sv
+../../rtl/nvp_issue.sv
+../../rtl/nvp_age_pick.sv
+../../rtl/nvp_vrf_read.sv
+../../rtl/nvp_vrf_collect.sv
+../../rtl/nvp_vrf_write.sv
+../../rtl/nvp_vrf.sv
+../../rtl/nvp_trap_commit.sv
+../../rtl/nvp_trap_ctrl.sv
+../../rtl/nvp_trap.sv
+../../dv/formal/nvp_formal_unit.sv
+../../dv/formal/nvp_formal_top.sv

@@ -1,0 +1,754 @@
+// Formal harness: nvp_issue, nvp_vrf and nvp_trap at two lanes and four
+// registers, driven by free inputs that are shaped into legal traffic. A ghost
+// record per window slot follows every instruction from dispatch until its
+// groups have cleared and landed, and the properties compare the design's
+// reads, writes and squashes with it.
+
+module nvp_formal_top
+  import nvp_pkg::*;
+#(
+    parameter int unsigned Lanes  = 2,
+    parameter int unsigned Regs   = 4,
+    parameter int unsigned Groups = 2,
+    parameter int unsigned Depth  = 2,
+    parameter bit          Abort  = 1'b0
+) (
+    input logic clk_i,
+
+    // dispatch choices
+    input logic                       disp_valid_i,
+    input logic [                2:0] unit_i,
+    input logic [                4:0] func_i,
+    input logic [                3:0][$clog2(Regs)-1:0] regs_i,
+    input logic [                5:0] uses_i,
+    input logic [NVP_GROUP_W:0]       groups_i,
+    input logic [     NVP_LANE_W-1:0] last_lanes_i,
+    input logic [                7:0] elem_i,
+    input logic [                1:0] trap_mode_i,
+
+    // unit choices
+    input logic [NVP_FUS-1:0]                 take_i,
+    input logic [NVP_FUS-1:0]                 clear_go_i,
+    input logic [NVP_FUS-1:0]                 fault_i,
+    input logic [NVP_FUS-1:0][NVP_LANE_W-1:0] fault_lane_i,
+    input logic [NVP_FUS-1:0][           1:0] write_go_i,
+    input logic [NVP_FUS-1:0]                 effect_go_i,
+    input logic                               lsu_space_i,
+
+    // host
+    input logic irq_req_i,
+    input logic halt_req_i,
+    input logic resume_req_i,
+    input logic abort_req_i
+);
+
+  localparam int unsigned Slots = NVP_WINDOW;
+  localparam int unsigned SlotW = NVP_SLOT_W;
+  localparam int unsigned RegW = $clog2(Regs);
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned GroupW = $clog2(Groups);
+  localparam int unsigned BankW = $clog2(NVP_BANKS);
+  localparam int unsigned WordW = RegW + NVP_GROUP_W - BankW;
+
+  typedef logic [RegW-1:0] reg_t;
+
+  // Reset in the first cycle
+  logic reset_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) begin
+    reset_q <= 1'b1;
+  end
+
+  assign rst_n = reset_q;
+
+  // Design
+  logic disp_valid;
+  nvp_dispatch_t disp;
+  logic disp_ready;
+  nvp_dispatched_t dispatched;
+  nvp_rdreq_t [NVP_FUS-1:0] rdreq;
+  logic [NVP_FUS-1:0] rd_issued;
+  logic [NVP_FUS-1:0] rd_started;
+  nvp_wrdone_t [NVP_BANKS-1:0] wrdone;
+  nvp_done_t [NVP_DPORTS-1:0] done;
+  nvp_commit_t commit;
+  logic lsu_quiet;
+  logic freeze;
+  logic hold;
+  nvp_squash_t squash;
+  logic resume;
+  nvp_resume_t resume_ctx;
+  logic [NVP_WINDOW-1:0][NVP_GROUP_W:0] issue_next;
+  logic issue_busy;
+  nvp_clear_t [NVP_CPORTS-1:0] clear;
+  nvp_horizon_t horizon;
+  nvp_tag_t [NVP_FUS-1:0] req_tag;
+  logic [1:0] elem_read;
+  nvp_tag_t [1:0] elem_tag;
+  logic [1:0][31:0] elem_value;
+  logic quiescent;
+
+  logic [NVP_FUS-1:0] opnd_valid;
+  nvp_group_t [NVP_FUS-1:0] opnd_grp;
+  logic [NVP_FUS-1:0] opnd_ready;
+  nvp_wrreq_t [NVP_WPORTS-1:0] wrreq;
+  logic [NVP_WPORTS-1:0] wr_gnt;
+
+  // Legal instructions
+  // Every vector instruction has one to Groups groups, only the rotator and
+  // the permute unit write VD+1, only MAC and FMA read an element operand.
+  logic resume_next_q;
+  nvp_unit_e unit;
+  logic vector;
+  logic vmvs;
+  logic store;
+
+  assign unit = unit_i > 3'(NVP_UNIT_LSU) ? NVP_UNIT_CTRL : nvp_unit_e'(unit_i);
+  assign vector = unit != NVP_UNIT_CTRL;
+  assign vmvs = unit == NVP_UNIT_PERM && func_i == 5'(NVP_PERM_VMVS);
+  assign store = unit == NVP_UNIT_LSU && func_i[0];
+
+  always_comb begin
+    disp = '0;
+    disp.uop.unit = unit;
+    unique case (unit)
+      NVP_UNIT_CTRL: disp.uop.func = func_i;
+      NVP_UNIT_PERM: disp.uop.func = vmvs ? 5'(NVP_PERM_VMVS) : 5'(NVP_PERM_VMV);
+      NVP_UNIT_LSU:  disp.uop.func = store ? 5'(NVP_LSU_VST) : 5'(NVP_LSU_VLD);
+      default:       disp.uop.func = '0;
+    endcase
+    disp.uop.vd = NVP_VREG_W'(regs_i[0]);
+    disp.uop.vs1 = NVP_VREG_W'(regs_i[1]);
+    disp.uop.vs2 = NVP_VREG_W'(regs_i[2]);
+    disp.uop.vs3 = NVP_VREG_W'(regs_i[3]);
+    disp.uop.vector = vector;
+    disp.uop.rd_vs1 = vector && uses_i[0];
+    disp.uop.rd_elem = vector && uses_i[3] && (unit == NVP_UNIT_MAC || unit == NVP_UNIT_FMA);
+    disp.uop.rd_vs2 = vector && uses_i[1] && !disp.uop.rd_elem;
+    disp.uop.rd_vs3 = vector && uses_i[2];
+    disp.uop.src = disp.uop.rd_elem ? NVP_SRC_ELEM : NVP_SRC_VEC;
+    disp.uop.wr_vd = vector && !vmvs && !store && (uses_i[4] || unit == NVP_UNIT_LSU);
+    disp.uop.wr_vd1 = disp.uop.wr_vd && uses_i[5] &&
+        (unit == NVP_UNIT_ROT || unit == NVP_UNIT_PERM);
+    disp.uop.result = vmvs;
+    disp.mode = NVP_MODE_RESET;
+    disp.mode.trap_ovf = trap_mode_i[0];
+    disp.mode.trap_inv = trap_mode_i[1];
+    // element operand: register offset, group and lane, with eight lanes to a
+    // group as in every element number of the specification
+    disp.addr[LaneW-1:0] = elem_i[LaneW-1:0];
+    disp.addr[NVP_LANE_W+:GroupW] = elem_i[NVP_LANE_W+:GroupW];
+    disp.addr[NVP_ELEM_W+1:NVP_ELEM_W] = elem_i[7:6];
+    if (vector) begin
+      disp.groups = groups_i == '0 || groups_i > (NVP_GROUP_W + 1)'(Groups) ?
+          (NVP_GROUP_W + 1)'(Groups) : groups_i;
+    end
+    disp.last_mask = '1;
+    if (last_lanes_i[LaneW-1:0] != '0) begin
+      disp.last_mask = NVP_LANES'(~({Lanes{1'b1}} << last_lanes_i[LaneW-1:0]));
+    end
+    if (resume_next_q) begin
+      disp.resume = resume_ctx;
+    end
+  end
+
+  assign disp_valid = disp_valid_i;
+
+  // The first dispatch after a resume is the resumed instruction
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_next_q <= 1'b0;
+    end else if (resume) begin
+      resume_next_q <= 1'b1;
+    end else if (disp_valid && disp_ready) begin
+      resume_next_q <= 1'b0;
+    end
+  end
+
+  nvp_issue #(
+      .Lanes (Lanes),
+      .Regs  (Regs),
+      .Groups(Groups)
+  ) u_issue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .disp_valid_i(disp_valid),
+      .disp_i      (disp),
+      .disp_ready_o(disp_ready),
+      .dispatched_o(dispatched),
+      .rdreq_o     (rdreq),
+      .rd_issued_i (rd_issued),
+      .wrdone_i    (wrdone),
+      .done_i      (done),
+      .commit_i    (commit),
+      .lsu_quiet_i (lsu_quiet),
+      .freeze_i    (freeze),
+      .hold_i      (hold),
+      .squash_i    (squash),
+      .resume_i    (resume),
+      .rd_started_i(rd_started),
+      .lsu_space_i (lsu_space_i),
+      .next_o      (issue_next),
+      .busy_o      (issue_busy)
+  );
+
+  nvp_vrf #(
+      .Lanes(Lanes),
+      .Regs (Regs)
+  ) u_vrf (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .rdreq_i     (rdreq),
+      .rd_issued_o (rd_issued),
+      .rd_started_o(rd_started),
+      .squash_i    (squash),
+      .opnd_valid_o(opnd_valid),
+      .opnd_grp_o  (opnd_grp),
+      .opnd_data_o (),
+      .opnd_elem_o (),
+      .opnd_ready_i(opnd_ready),
+      .opnd_held_o (),
+      .wrreq_i     (wrreq),
+      .wr_data_i   ('0),
+      .wr_gnt_o    (wr_gnt),
+      .wrdone_o    (wrdone)
+  );
+
+  for (genvar k = 0; k < 2; k++) begin : g_elem_read
+    localparam int unsigned Unit = (k == 0) ? NVP_FU_MAC : NVP_FU_FMA;
+    assign elem_read[k] = opnd_valid[Unit] && opnd_ready[Unit] && opnd_grp[Unit].first &&
+        opnd_grp[Unit].disp.uop.rd_elem;
+    assign elem_tag[k] = opnd_grp[Unit].tag;
+    assign elem_value[k] = '0;
+  end
+
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_req_tag
+    assign req_tag[f] = rdreq[f].grp.tag;
+  end
+
+  nvp_trap #(
+      .Groups(Groups)
+  ) u_trap (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .dispatched_i         (dispatched),
+      .disp_resume_i        (disp.resume),
+      .clear_i              (clear),
+      .horizon_o            (horizon),
+      .commit_o             (commit),
+      .squash_o             (squash),
+      .issue_next_i         (issue_next),
+      .req_started_i        (rd_started),
+      .req_tag_i            (req_tag),
+      .elem_read_i          (elem_read),
+      .elem_tag_i           (elem_tag),
+      .elem_value_i         (elem_value),
+      .fifo_slot_i          ('0),
+      .from_buffer_i        (1'b0),
+      .buffer_pos_i         ('0),
+      .freeze_o             (freeze),
+      .hold_o               (hold),
+      .resume_o             (resume),
+      .resume_ctx_o         (resume_ctx),
+      .resume_scalar_valid_o(),
+      .resume_scalar_o      (),
+      .abort_o              (),
+      .cmd_hold_o           (),
+      .irq_req_i            (irq_req_i),
+      .halt_req_i           (halt_req_i),
+      .resume_req_i         (resume_req_i),
+      .abort_req_i          (Abort && abort_req_i),
+      .quiescent_i          (quiescent),
+      .trapped_o            (),
+      .halted_o             (),
+      .trap_event_o         (),
+      .halt_event_o         (),
+      .trap_cause_o         (),
+      .trap_pos_o           (),
+      .trap_scalar_o        (),
+      .busy_o               ()
+  );
+
+  // Units
+  logic [NVP_FUS-1:0] unit_empty;
+  logic [NVP_FUS-1:0] effect;
+  nvp_tag_t [NVP_FUS-1:0] effect_tag;
+  logic [NVP_FUS-1:0][NVP_GROUP_W-1:0] effect_group;
+  nvp_clear_t [NVP_FUS-1:0] unit_clear;
+  nvp_wrreq_t [NVP_FUS-1:0][1:0] unit_wrreq;
+  logic [NVP_FUS-1:0][1:0] unit_gnt;
+  nvp_done_t [NVP_FUS-1:0][1:0] unit_done;
+
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_unit
+    nvp_formal_unit #(
+        .Lanes    (Lanes),
+        .Regs     (Regs),
+        .Depth    (Depth),
+        .PortPair (f == NVP_FU_ROT),
+        .LoadStore(f == NVP_FU_LSU)
+    ) u_unit (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .take_i        (take_i[f]),
+        .clear_go_i    (clear_go_i[f]),
+        .fault_i       (fault_i[f]),
+        .fault_lane_i  (fault_lane_i[f]),
+        .write_go_i    (write_go_i[f]),
+        .effect_go_i   (effect_go_i[f]),
+        .opnd_valid_i  (opnd_valid[f]),
+        .opnd_grp_i    (opnd_grp[f]),
+        .opnd_ready_o  (opnd_ready[f]),
+        .clear_o       (unit_clear[f]),
+        .horizon_i     (horizon),
+        .squash_i      (squash),
+        .wrreq_o       (unit_wrreq[f]),
+        .wr_gnt_i      (unit_gnt[f]),
+        .done_o        (unit_done[f]),
+        .effect_o      (effect[f]),
+        .effect_tag_o  (effect_tag[f]),
+        .effect_group_o(effect_group[f]),
+        .empty_o       (unit_empty[f])
+    );
+  end
+
+  // Port map of nvp_top
+  assign wrreq[NVP_WP_MAC] = unit_wrreq[NVP_FU_MAC][0];
+  assign wrreq[NVP_WP_FMA] = unit_wrreq[NVP_FU_FMA][0];
+  assign wrreq[NVP_WP_ROT0] = unit_wrreq[NVP_FU_ROT][0];
+  assign wrreq[NVP_WP_ROT1] = unit_wrreq[NVP_FU_ROT][1];
+  assign wrreq[NVP_WP_PERM] = unit_wrreq[NVP_FU_PERM][0];
+  assign wrreq[NVP_WP_LSU] = unit_wrreq[NVP_FU_LSU][0];
+
+  assign unit_gnt[NVP_FU_MAC] = {1'b0, wr_gnt[NVP_WP_MAC]};
+  assign unit_gnt[NVP_FU_FMA] = {1'b0, wr_gnt[NVP_WP_FMA]};
+  assign unit_gnt[NVP_FU_ROT] = {wr_gnt[NVP_WP_ROT1], wr_gnt[NVP_WP_ROT0]};
+  assign unit_gnt[NVP_FU_PERM] = {1'b0, wr_gnt[NVP_WP_PERM]};
+  assign unit_gnt[NVP_FU_LSU] = {1'b0, wr_gnt[NVP_WP_LSU]};
+
+  assign done[NVP_DP_MAC] = unit_done[NVP_FU_MAC][0];
+  assign done[NVP_DP_FMA] = unit_done[NVP_FU_FMA][0];
+  assign done[NVP_DP_ROT] = unit_done[NVP_FU_ROT][0];
+  assign done[NVP_DP_PERM] = unit_done[NVP_FU_PERM][0];
+  assign done[NVP_DP_LOAD] = unit_done[NVP_FU_LSU][0];
+  assign done[NVP_DP_STORE] = unit_done[NVP_FU_LSU][1];
+
+  assign clear[NVP_CP_LSU] = unit_clear[NVP_FU_LSU];
+  assign clear[NVP_CP_FMA] = unit_clear[NVP_FU_FMA];
+  assign clear[NVP_CP_PERM] = unit_clear[NVP_FU_PERM];
+
+  assign lsu_quiet = unit_empty[NVP_FU_LSU];
+  assign quiescent = &unit_empty && !issue_busy;
+
+  // Ghost records
+  // A record lives from dispatch until every group it still has has cleared
+  // and landed. A squash cuts the records of younger instructions and leaves
+  // the trapping one with the groups it keeps, which count as cleared.
+  typedef logic [Groups-1:0] groups_t;
+
+  nvp_tag_t ghost_tail_q;
+  logic [Slots-1:0] live_q;
+  logic [Slots-1:0][1:0] phase_q;
+  groups_t [Slots-1:0] has_q;
+  groups_t [Slots-1:0] cleared_q;
+  groups_t [Slots-1:0] landed_q;
+  groups_t [Slots-1:0] issued_q;
+  groups_t [Slots-1:0][1:0] written_q;
+  reg_t [Slots-1:0] vd_q;
+  logic [Slots-1:0][1:0] dest_q;
+  logic [Slots-1:0][Groups-1:0][Lanes-1:0] lanes_q;
+
+  logic disp_fire;
+  nvp_tag_t [Slots-1:0] rec_tag;
+  logic [Slots-1:0] finished;
+
+  assign disp_fire = disp_valid && disp_ready;
+
+  for (genvar j = 0; j < Slots; j++) begin : g_rec
+    assign rec_tag[j] = {phase_q[j], SlotW'(j)};
+    assign finished[j] = &cleared_q[j] && (has_q[j] & ~landed_q[j]) == '0;
+  end
+
+  // Instruction as the specification sees it
+  logic disp_may_trap;
+  logic [NVP_ELEM_W-1:0] start_elem;
+  int unsigned start_group;
+  groups_t disp_has;
+  logic [Groups-1:0][Lanes-1:0] disp_lanes;
+
+  assign disp_may_trap = unit == NVP_UNIT_LSU ||
+      (unit == NVP_UNIT_FMA && trap_mode_i != '0) || vmvs;
+  assign start_elem = disp.resume.resumed ? disp.resume.elem : '0;
+  assign start_group = int'(start_elem >> NVP_LANE_W);
+
+  always_comb begin
+    for (int g = 0; g < Groups; g++) begin
+      disp_has[g] = g >= int'(start_group) && g < int'(disp.groups);
+      disp_lanes[g] = '1;
+      if (g + 1 == int'(disp.groups)) disp_lanes[g] &= disp.last_mask[Lanes-1:0];
+      if (g == int'(start_group)) begin
+        disp_lanes[g] &= Lanes'({NVP_LANES{1'b1}} << start_elem[NVP_LANE_W-1:0]);
+      end
+    end
+  end
+
+  // Events on records
+  function automatic logic same_record(nvp_tag_t tag, logic [Slots-1:0] live,
+                                       logic [Slots-1:0][1:0] phase);
+    return live[tag[SlotW-1:0]] && phase[tag[SlotW-1:0]] == tag[NVP_TAG_W-1:SlotW];
+  endfunction
+
+  // Write of port p: record, destination index and group
+  logic [NVP_WPORTS-1:0] write_fire;
+  logic [NVP_WPORTS-1:0] write_known;
+  logic [NVP_WPORTS-1:0] write_dest;
+  logic [NVP_WPORTS-1:0][SlotW-1:0] write_slot;
+  logic [NVP_WPORTS-1:0][GroupW-1:0] write_group;
+
+  for (genvar p = 0; p < NVP_WPORTS; p++) begin : g_write
+    assign write_fire[p] = wrreq[p].valid && wr_gnt[p];
+    assign write_slot[p] = wrreq[p].tag[SlotW-1:0];
+    assign write_group[p] = wrreq[p].group[GroupW-1:0];
+    assign write_dest[p] = reg_t'(wrreq[p].vreg) != vd_q[write_slot[p]];
+    assign write_known[p] = same_record(wrreq[p].tag, live_q, phase_q) &&
+        int'(wrreq[p].group) < Groups && int'(wrreq[p].vreg) < Regs &&
+        has_q[write_slot[p]][write_group[p]] && dest_q[write_slot[p]][write_dest[p]] &&
+        reg_t'(wrreq[p].vreg) == vd_q[write_slot[p]] + reg_t'(write_dest[p]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ghost_tail_q <= '0;
+      live_q <= '0;
+      phase_q <= '0;
+      has_q <= '0;
+      cleared_q <= '0;
+      landed_q <= '0;
+      issued_q <= '0;
+      written_q <= '0;
+      vd_q <= '0;
+      dest_q <= '0;
+      lanes_q <= '0;
+    end else begin
+      // clears
+      for (int p = 0; p < NVP_CPORTS; p++) begin
+        if (clear[p].valid && !clear[p].fault && same_record(clear[p].tag, live_q, phase_q)) begin
+          cleared_q[clear[p].tag[SlotW-1:0]][clear[p].group[GroupW-1:0]] <= 1'b1;
+        end
+      end
+
+      // issue
+      for (int f = 0; f < NVP_FUS; f++) begin
+        if (rd_issued[f] && same_record(rdreq[f].grp.tag, live_q, phase_q)) begin
+          issued_q[rdreq[f].grp.tag[SlotW-1:0]][rdreq[f].grp.group[GroupW-1:0]] <= 1'b1;
+        end
+      end
+
+      // writes and finished groups
+      for (int p = 0; p < NVP_WPORTS; p++) begin
+        if (write_fire[p] && write_known[p]) begin
+          written_q[write_slot[p]][write_dest[p]][write_group[p]] <= 1'b1;
+        end
+      end
+      for (int f = 0; f < NVP_FUS; f++) begin
+        if (effect[f] && same_record(effect_tag[f], live_q, phase_q)) begin
+          landed_q[effect_tag[f][SlotW-1:0]][effect_group[f][GroupW-1:0]] <= 1'b1;
+        end
+      end
+
+      for (int j = 0; j < Slots; j++) begin
+        if (live_q[j] && finished[j]) live_q[j] <= 1'b0;
+      end
+
+      // squash
+      if (squash.valid) begin
+        ghost_tail_q <= squash.tag;
+        for (int j = 0; j < Slots; j++) begin
+          if (!nvp_older(rec_tag[j], squash.tag)) begin
+            if (rec_tag[j] == squash.tag) begin
+              for (int g = 0; g < Groups; g++) begin
+                if (g > int'(squash.group) || (g == int'(squash.group) &&
+                    (lanes_q[j][g] & squash.keep[Lanes-1:0]) == '0)) begin
+                  has_q[j][g] <= 1'b0;
+                end
+              end
+              cleared_q[j] <= '1;
+            end else begin
+              live_q[j] <= 1'b0;
+            end
+          end
+        end
+      end
+
+      // dispatch
+      if (disp_fire) begin
+        ghost_tail_q <= ghost_tail_q + 1'b1;
+        live_q[dispatched.tag[SlotW-1:0]] <= 1'b1;
+        phase_q[dispatched.tag[SlotW-1:0]] <= dispatched.tag[NVP_TAG_W-1:SlotW];
+        has_q[dispatched.tag[SlotW-1:0]] <= disp_has;
+        cleared_q[dispatched.tag[SlotW-1:0]] <= disp_may_trap ? ~disp_has : '1;
+        landed_q[dispatched.tag[SlotW-1:0]] <= '0;
+        issued_q[dispatched.tag[SlotW-1:0]] <= '0;
+        written_q[dispatched.tag[SlotW-1:0]] <= '0;
+        vd_q[dispatched.tag[SlotW-1:0]] <= reg_t'(disp.uop.vd);
+        dest_q[dispatched.tag[SlotW-1:0]] <= {disp.uop.wr_vd1, disp.uop.wr_vd};
+        lanes_q[dispatched.tag[SlotW-1:0]] <= disp_lanes;
+      end
+    end
+  end
+
+  // Pending writers
+  // Record j still owes a write of register r group g.
+  function automatic logic owes(int unsigned j, reg_t r, int unsigned g, logic [Slots-1:0] live,
+                                groups_t [Slots-1:0] has, groups_t [Slots-1:0][1:0] written,
+                                reg_t [Slots-1:0] vd, logic [Slots-1:0][1:0] dest);
+    return live[j] && has[j][g] &&
+        ((dest[j][0] && vd[j] == r && !written[j][0][g]) ||
+         (dest[j][1] && vd[j] + 1'b1 == r && !written[j][1][g]));
+  endfunction
+
+  // A record older than tag owes register r group g
+  function automatic logic older_owes(nvp_tag_t tag, reg_t r, int unsigned g,
+                                      logic [Slots-1:0] live, logic [Slots-1:0][1:0] phase,
+                                      groups_t [Slots-1:0] has,
+                                      groups_t [Slots-1:0][1:0] written, reg_t [Slots-1:0] vd,
+                                      logic [Slots-1:0][1:0] dest);
+    logic found;
+    found = 1'b0;
+    for (int j = 0; j < Slots; j++) begin
+      if (owes(j, r, g, live, has, written, vd, dest) &&
+          nvp_older({phase[j], SlotW'(j)}, tag)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Every record older than tag has cleared all its groups
+  logic [Slots-1:0] uncleared;
+
+  for (genvar j = 0; j < Slots; j++) begin : g_uncleared
+    assign uncleared[j] = live_q[j] && !(&cleared_q[j]);
+  end
+
+  function automatic logic older_uncleared(nvp_tag_t tag, logic [Slots-1:0] unclear,
+                                           logic [Slots-1:0][1:0] phase);
+    logic found;
+    found = 1'b0;
+    for (int j = 0; j < Slots; j++) begin
+      if (unclear[j] && nvp_older({phase[j], SlotW'(j)}, tag)) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  // Horizon of the records: the oldest one that has not cleared every group
+  logic ghost_horizon_valid;
+  logic [SlotW-1:0] ghost_horizon_slot;
+
+  always_comb begin
+    nvp_tag_t age;
+    nvp_tag_t oldest;
+    ghost_horizon_valid = 1'b0;
+    ghost_horizon_slot = '0;
+    oldest = '0;
+    for (int j = 0; j < Slots; j++) begin
+      age = ghost_tail_q - rec_tag[j];
+      if (uncleared[j] && (!ghost_horizon_valid || age > oldest)) begin
+        ghost_horizon_valid = 1'b1;
+        ghost_horizon_slot = SlotW'(j);
+        oldest = age;
+      end
+    end
+  end
+
+  // nvp_trap's horizon is the oldest instruction whose groups have not all
+  // passed their checks, with the clears received so far
+  logic horizon_same;
+
+  assign horizon_same = horizon.valid == ghost_horizon_valid && (!horizon.valid ||
+      (horizon.tag == rec_tag[ghost_horizon_slot] &&
+       horizon.cleared[Groups-1:0] == cleared_q[ghost_horizon_slot]));
+
+  HorizonMatches: assert property (@(posedge clk_i) !rst_n || horizon_same);
+
+  // Invariants of the design's own state, for the induction
+  // nvp_issue and nvp_trap share the tail, nvp_issue's committed pointer is
+  // nvp_trap's head, and nvp_trap's window lies inside nvp_issue's.
+  nvp_tag_t issue_head;
+  nvp_tag_t issue_commit;
+  nvp_tag_t issue_tail;
+  nvp_tag_t trap_head;
+  nvp_tag_t trap_tail;
+  logic [Slots-1:0][Groups-1:0] trap_cleared;
+  logic [Slots-1:0] trap_live;
+
+  assign issue_head = u_issue.head_q;
+  assign issue_commit = u_issue.commit_q;
+  assign issue_tail = u_issue.tail_q;
+  assign trap_head = u_trap.u_commit.head_q;
+  assign trap_tail = u_trap.u_commit.tail_q;
+  assign trap_cleared = u_trap.u_commit.cleared_q;
+  assign trap_live = u_trap.u_commit.live;
+
+  InvariantTail: assert property (@(posedge clk_i) !rst_n ||
+      (issue_tail == ghost_tail_q && trap_tail == ghost_tail_q));
+  InvariantCommit: assert property (@(posedge clk_i) !rst_n || issue_commit == trap_head);
+  InvariantWindow: assert property (@(posedge clk_i) !rst_n ||
+      (nvp_tag_t'(issue_tail - issue_head) <= nvp_tag_t'(Slots) &&
+       nvp_tag_t'(trap_head - issue_head) <= nvp_tag_t'(issue_tail - issue_head)));
+
+  // The records that have not cleared are exactly nvp_trap's, with the same
+  // tags and masks
+  logic mirror;
+
+  always_comb begin
+    mirror = 1'b1;
+    for (int j = 0; j < Slots; j++) begin
+      if ((trap_live[j] && !(&trap_cleared[j])) != uncleared[j]) mirror = 1'b0;
+      if (uncleared[j] && (trap_cleared[j] != cleared_q[j] ||
+          rec_tag[j] != trap_head + nvp_tag_t'(SlotW'(SlotW'(j) - trap_head[SlotW-1:0])))) begin
+        mirror = 1'b0;
+      end
+    end
+  end
+
+  InvariantMirror: assert property (@(posedge clk_i) !rst_n || mirror);
+
+  // nvp_trap's window is empty while it is stopped (state 2)
+  logic [1:0] trap_state;
+
+  assign trap_state = u_trap.u_ctrl.state_q;
+
+  InvariantStopped: assert property (@(posedge clk_i) !rst_n || trap_state != 2'd2 ||
+      trap_head == trap_tail);
+
+  // Bank reads
+  // The register and group of a bank read follow from the bank and the word.
+  logic [NVP_BANKS-1:0][NVP_FUS-1:0] read_win;
+  logic [NVP_BANKS-1:0] read_en;
+  logic [NVP_BANKS-1:0][WordW-1:0] read_word;
+
+  assign read_win = u_vrf.u_read.win;
+  assign read_en = u_vrf.rd_en;
+  assign read_word = u_vrf.rd_word;
+
+  logic [NVP_BANKS-1:0] read_bad;
+
+  for (genvar b = 0; b < NVP_BANKS; b++) begin : g_read
+    reg_t read_reg;
+    logic [NVP_GROUP_W-1:0] read_group;
+    assign read_reg = read_word[b][WordW-1:WordW-RegW];
+    assign read_group = {read_word[b][0], BankW'(BankW'(b) - BankW'(read_reg))};
+
+    always_comb begin
+      read_bad[b] = 1'b0;
+      for (int f = 0; f < NVP_FUS; f++) begin
+        if (read_win[b][f] && (int'(read_group) >= Groups ||
+            older_owes(rdreq[f].grp.tag, read_reg, int'(read_group), live_q, phase_q, has_q,
+                       written_q, vd_q, dest_q))) begin
+          read_bad[b] = 1'b1;
+        end
+      end
+    end
+
+    // A granted read never finds an older instruction that still owes the group
+    ReadAfterWrite: assert property (@(posedge clk_i) !rst_n || !read_en[b] || !read_bad[b]);
+  end
+
+  // Writes
+  for (genvar p = 0; p < NVP_WPORTS; p++) begin : g_write_check
+    logic once;
+    logic behind;
+    logic in_order;
+    assign once = !written_q[write_slot[p]][write_dest[p]][write_group[p]];
+    assign behind = cleared_q[write_slot[p]][write_group[p]] &&
+        !older_uncleared(wrreq[p].tag, uncleared, phase_q);
+    assign in_order = !older_owes(wrreq[p].tag, reg_t'(wrreq[p].vreg), int'(write_group[p]),
+                                  live_q, phase_q, has_q, written_q, vd_q, dest_q);
+
+    // Only a group the instruction has, for a destination it names
+    WriteOwnGroup: assert property (@(posedge clk_i) !rst_n || !write_fire[p] || write_known[p]);
+    // At most once
+    WriteOnce: assert property (@(posedge clk_i) !rst_n || !write_fire[p] || !write_known[p] ||
+        once);
+    // Older than the horizon, or the horizon with the group cleared
+    WriteBehindHorizon: assert property (@(posedge clk_i) !rst_n || !write_fire[p] ||
+        !write_known[p] || behind);
+    // No older write of the same group is still due
+    WriteInOrder: assert property (@(posedge clk_i) !rst_n || !write_fire[p] || !write_known[p] ||
+        in_order);
+  end
+
+  // A squash drops nothing that has already landed
+  logic squash_bad;
+
+  always_comb begin
+    squash_bad = 1'b0;
+    for (int j = 0; j < Slots; j++) begin
+      for (int g = 0; g < Groups; g++) begin
+        if (live_q[j] && !nvp_older(rec_tag[j], squash.tag) &&
+            (rec_tag[j] != squash.tag || g > int'(squash.group)) &&
+            (landed_q[j][g] || written_q[j][0][g] || written_q[j][1][g])) begin
+          squash_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  SquashUnlanded: assert property (@(posedge clk_i) !rst_n || !squash.valid || !squash_bad);
+
+  // Nothing lost: a done report finds every group of the instruction landed
+  for (genvar p = 0; p < NVP_DPORTS; p++) begin : g_done_check
+    logic slot_done;
+    assign slot_done = !same_record(done[p].tag, live_q, phase_q) ||
+        (has_q[done[p].tag[SlotW-1:0]] & ~landed_q[done[p].tag[SlotW-1:0]]) == '0;
+    NothingLost: assert property (@(posedge clk_i) !rst_n || !done[p].valid || slot_done);
+  end
+
+  // Issue
+  // Every group the instruction has issues once, in order, and the element
+  // operand comes from register VS2 + ADDR[7:6], group ADDR[5:3], lane ADDR[2:0].
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_issue_check
+    logic [SlotW-1:0] slot;
+    logic [GroupW-1:0] group;
+    logic own;
+    logic element;
+    nvp_dispatch_t entry;
+    assign slot = rdreq[f].grp.tag[SlotW-1:0];
+    assign group = rdreq[f].grp.group[GroupW-1:0];
+    assign own = same_record(rdreq[f].grp.tag, live_q, phase_q) &&
+        int'(rdreq[f].grp.group) < Groups && has_q[slot][group] && !issued_q[slot][group];
+    assign entry = rdreq[f].grp.disp;
+    assign element = rdreq[f].elem_group == entry.addr[NVP_ELEM_W-1:NVP_LANE_W] &&
+        rdreq[f].elem_lane == entry.addr[NVP_LANE_W-1:0] &&
+        reg_t'(rdreq[f].elem_reg) == reg_t'(entry.uop.vs2) + reg_t'(entry.addr[NVP_ELEM_W+1:NVP_ELEM_W]);
+
+    IssueOwnGroup: assert property (@(posedge clk_i) !rst_n || !rd_issued[f] || own);
+    ElementGroup: assert property (@(posedge clk_i) !rst_n || !rdreq[f].valid ||
+        !rdreq[f].elem_en || element);
+  end
+
+  // No group is skipped: nvp_issue still has to reach every group that has not issued
+  logic skipped;
+
+  always_comb begin
+    skipped = 1'b0;
+    for (int j = 0; j < Slots; j++) begin
+      for (int g = 0; g < Groups; g++) begin
+        if (live_q[j] && has_q[j][g] && !issued_q[j][g] && int'(issue_next[j]) > g) begin
+          skipped = 1'b1;
+        end
+      end
+    end
+  end
+
+  NoGroupSkipped: assert property (@(posedge clk_i) !rst_n || !skipped);
+
+  // The design numbers instructions in program order and reuses a slot only
+  // once its record has finished.
+  DispatchTag: assert property (@(posedge clk_i) !rst_n || !disp_fire ||
+      dispatched.tag == ghost_tail_q);
+  DispatchFreeRecord: assert property (@(posedge clk_i) !rst_n || !disp_fire ||
+      !live_q[dispatched.tag[SlotW-1:0]]);
+
+endmodule
