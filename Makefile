@@ -18,7 +18,8 @@ UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 # Tests that fail today, each listed with its reason in the README's known issues
 KNOWN_FAILURES := $(strip $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1))
 
-.PHONY: all lint elab test units model-test fir-accuracy biquad-accuracy mutants synth clean
+.PHONY: all lint elab test units model-test fir-accuracy biquad-accuracy mutants synth clean \
+  formal formal-proof formal-sim
 all: lint elab test
 
 # Lint: Verilator -Wall and slang on the simulation build and on the shipped
@@ -168,6 +169,45 @@ test:
 	echo "$$xfail known failures, listed in the README"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$pass -gt 0 ] && [ $$fail -eq 0 ]
+
+# Formal: SymbiYosys tasks on the two-lane harness of dv/formal, then the
+# same properties as assertions in a random Verilator run of the harness. An
+# undecided or timed-out task counts as a failure.
+SBY ?= sby
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_TASKS := pdr read write lanes
+FORMAL_SV := $(wildcard dv/formal/*.sv)
+
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_BUILD)/results.txt; start=$$(date +%s); \
+	$(MAKE) --no-print-directory -s formal-proof; \
+	$(MAKE) --no-print-directory -s formal-sim 2>&1 | grep -E '^(PASS|FAIL) ' >> $(FORMAL_BUILD)/results.txt \
+	  || echo "FAIL formal-sim" >> $(FORMAL_BUILD)/results.txt; \
+	cat $(FORMAL_BUILD)/results.txt; \
+	pass=$$(grep -c '^PASS ' $(FORMAL_BUILD)/results.txt); fail=$$(grep -c '^FAIL ' $(FORMAL_BUILD)/results.txt); \
+	echo "formal took $$(( $$(date +%s) - start )) s"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$pass -gt 0 ] && [ $$fail -eq 0 ]
+
+# One line per task in results.txt, from the status sby leaves in its folder
+formal-proof: dv/formal/formal.sby $(FORMAL_SV) $(RTL_SRC)
+	@mkdir -p $(FORMAL_BUILD)
+	@printf '%s\n' $(FORMAL_TASKS) | xargs -P 4 -I{} sh -c \
+	  'cd dv/formal && $(SBY) -f -d $(CURDIR)/$(FORMAL_BUILD)/{} formal.sby {} > $(CURDIR)/$(FORMAL_BUILD)/{}.log 2>&1; true'
+	@for t in $(FORMAL_TASKS); do status=$$(cat $(FORMAL_BUILD)/$$t/status 2>/dev/null | cut -d' ' -f1); \
+	  if [ "$$status" = PASS ]; then echo "PASS formal-$$t" >> $(FORMAL_BUILD)/results.txt; \
+	  else echo "FAIL formal-$$t ($${status:-no status}, see $(FORMAL_BUILD)/$$t.log)" >> $(FORMAL_BUILD)/results.txt; fi; done
+
+$(FORMAL_BUILD)/sim/Vtb: dv/formal/tb.f $(FORMAL_SV) $(RTL_SRC)
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D) --top-module tb_formal -f dv/formal/tb.f -o Vtb > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+
+formal-sim: $(FORMAL_BUILD)/sim/Vtb
+	@$< $(RUN_FLAGS) > $(FORMAL_BUILD)/sim/run.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "TEST PASSED" $(FORMAL_BUILD)/sim/run.log; then echo "PASS formal-sim"; \
+	  else grep -m3 -E "Error|FAILED" $(FORMAL_BUILD)/sim/run.log; echo "FAIL formal-sim"; exit 1; fi
 
 # Mutants of the units whose own tests pass
 MUTANT_UNITS ?= cmdq loop issue trap vrf mac lsu tcm count fma cordic perm
