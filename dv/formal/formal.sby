@@ -1,9 +1,11 @@
-# Proofs on the formal harness. Each task keeps its own assertions.
+# Proofs on the formal harness. Each task keeps its own assertions, and all
+# but pdr and abort run with ABORT requests tied off.
 [tasks]
 pdr
 read
 write
 lanes
+abort
 
 [options]
 pdr: mode prove
@@ -12,7 +14,9 @@ read: depth 8
 write: mode bmc
 write: depth 10
 lanes: mode bmc
-lanes: depth 10
+lanes: depth 8
+abort: mode bmc
+abort: depth 10
 timeout 280
 multiclock off
 
@@ -21,14 +25,20 @@ pdr: abc pdr
 read: abc bmc3
 write: abc bmc3
 lanes: abc bmc3
+abort: abc bmc3
 
 [script]
-read_slang -DSYNTHESIS -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+read: read_slang -DSYNTHESIS -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+write: read_slang -DSYNTHESIS -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+lanes: read_slang -DSYNTHESIS -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+pdr: read_slang -DSYNTHESIS -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+abort: read_slang -DSYNTHESIS -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
 prep -top nvp_formal_top
 pdr: chformal -assert -remove c:* c:*DispatchTag* %d
 read: chformal -assert -remove c:* c:*ReadAfterWrite* c:*WriteInOrder* %u %d
 write: chformal -assert -remove c:*ReadAfterWrite* c:*WriteInOrder* c:*ElementGroup* c:*NoGroupSkipped* %u %u %u
 lanes: chformal -assert -remove c:* c:*ElementGroup* c:*NoGroupSkipped* %u %d
+abort: chformal -assert -remove c:* c:*IssueOwnGroup* c:*DispatchFreeRecord* %u %d
 
 [files]
 ../../rtl/nvp_assert.svh

@@ -11,20 +11,20 @@ module nvp_formal_top
     parameter int unsigned Regs   = 4,
     parameter int unsigned Groups = 2,
     parameter int unsigned Depth  = 2,
-    parameter bit          Abort  = 1'b0
+    parameter bit          Abort  = 1'b1
 ) (
     input logic clk_i,
 
     // dispatch choices
-    input logic                       disp_valid_i,
-    input logic [                2:0] unit_i,
-    input logic [                4:0] func_i,
-    input logic [                3:0][$clog2(Regs)-1:0] regs_i,
-    input logic [                5:0] uses_i,
-    input logic [NVP_GROUP_W:0]       groups_i,
-    input logic [     NVP_LANE_W-1:0] last_lanes_i,
-    input logic [                7:0] elem_i,
-    input logic [                1:0] trap_mode_i,
+    input logic                                    disp_valid_i,
+    input logic [           2:0]                   unit_i,
+    input logic [           4:0]                   func_i,
+    input logic [           3:0][$clog2(Regs)-1:0] regs_i,
+    input logic [           5:0]                   uses_i,
+    input logic [ NVP_GROUP_W:0]                   groups_i,
+    input logic [NVP_LANE_W-1:0]                   last_lanes_i,
+    input logic [           7:0]                   elem_i,
+    input logic [           1:0]                   trap_mode_i,
 
     // unit choices
     input logic [NVP_FUS-1:0]                 take_i,
@@ -104,10 +104,10 @@ module nvp_formal_top
   logic vmvs;
   logic store;
 
-  assign unit = unit_i > 3'(NVP_UNIT_LSU) ? NVP_UNIT_CTRL : nvp_unit_e'(unit_i);
+  assign unit   = unit_i > 3'(NVP_UNIT_LSU) ? NVP_UNIT_CTRL : nvp_unit_e'(unit_i);
   assign vector = unit != NVP_UNIT_CTRL;
-  assign vmvs = unit == NVP_UNIT_PERM && func_i == 5'(NVP_PERM_VMVS);
-  assign store = unit == NVP_UNIT_LSU && func_i[0];
+  assign vmvs   = unit == NVP_UNIT_PERM && func_i == 5'(NVP_PERM_VMVS);
+  assign store  = unit == NVP_UNIT_LSU && func_i[0];
 
   always_comb begin
     disp = '0;
@@ -365,7 +365,7 @@ module nvp_formal_top
   assign disp_fire = disp_valid && disp_ready;
 
   for (genvar j = 0; j < Slots; j++) begin : g_rec
-    assign rec_tag[j] = {phase_q[j], SlotW'(j)};
+    assign rec_tag[j]  = {phase_q[j], SlotW'(j)};
     assign finished[j] = &cleared_q[j] && (has_q[j] & ~landed_q[j]) == '0;
   end
 
@@ -383,7 +383,7 @@ module nvp_formal_top
 
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
-      disp_has[g] = g >= int'(start_group) && g < int'(disp.groups);
+      disp_has[g]   = g >= int'(start_group) && g < int'(disp.groups);
       disp_lanes[g] = '1;
       if (g + 1 == int'(disp.groups)) disp_lanes[g] &= disp.last_mask[Lanes-1:0];
       if (g == int'(start_group)) begin
@@ -410,8 +410,9 @@ module nvp_formal_top
     assign write_slot[p] = wrreq[p].tag[SlotW-1:0];
     assign write_group[p] = wrreq[p].group[GroupW-1:0];
     assign write_dest[p] = reg_t'(wrreq[p].vreg) != vd_q[write_slot[p]];
-    assign write_known[p] = same_record(wrreq[p].tag, live_q, phase_q) &&
-        int'(wrreq[p].group) < Groups && int'(wrreq[p].vreg) < Regs &&
+    assign write_known[p] = same_record(
+        wrreq[p].tag, live_q, phase_q
+    ) && int'(wrreq[p].group) < Groups && int'(wrreq[p].vreg) < Regs &&
         has_q[write_slot[p]][write_group[p]] && dest_q[write_slot[p]][write_dest[p]] &&
         reg_t'(wrreq[p].vreg) == vd_q[write_slot[p]] + reg_t'(write_dest[p]);
   end
@@ -510,14 +511,16 @@ module nvp_formal_top
   // A record older than tag owes register r group g
   function automatic logic older_owes(nvp_tag_t tag, reg_t r, int unsigned g,
                                       logic [Slots-1:0] live, logic [Slots-1:0][1:0] phase,
-                                      groups_t [Slots-1:0] has,
-                                      groups_t [Slots-1:0][1:0] written, reg_t [Slots-1:0] vd,
-                                      logic [Slots-1:0][1:0] dest);
+                                      groups_t [Slots-1:0] has, groups_t [Slots-1:0][1:0] written,
+                                      reg_t [Slots-1:0] vd, logic [Slots-1:0][1:0] dest);
     logic found;
     found = 1'b0;
     for (int j = 0; j < Slots; j++) begin
-      if (owes(j, r, g, live, has, written, vd, dest) &&
-          nvp_older({phase[j], SlotW'(j)}, tag)) begin
+      if (owes(
+              j, r, g, live, has, written, vd, dest
+          ) && nvp_older(
+              {phase[j], SlotW'(j)}, tag
+          )) begin
         found = 1'b1;
       end
     end
@@ -569,7 +572,8 @@ module nvp_formal_top
       (horizon.tag == rec_tag[ghost_horizon_slot] &&
        horizon.cleared[Groups-1:0] == cleared_q[ghost_horizon_slot]));
 
-  HorizonMatches: assert property (@(posedge clk_i) !rst_n || horizon_same);
+  HorizonMatches :
+  assert property (@(posedge clk_i) !rst_n || horizon_same);
 
   // Invariants of the design's own state, for the induction
   // nvp_issue and nvp_trap share the tail, nvp_issue's committed pointer is
@@ -590,10 +594,13 @@ module nvp_formal_top
   assign trap_cleared = u_trap.u_commit.cleared_q;
   assign trap_live = u_trap.u_commit.live;
 
-  InvariantTail: assert property (@(posedge clk_i) !rst_n ||
+  InvariantTail :
+  assert property (@(posedge clk_i) !rst_n ||
       (issue_tail == ghost_tail_q && trap_tail == ghost_tail_q));
-  InvariantCommit: assert property (@(posedge clk_i) !rst_n || issue_commit == trap_head);
-  InvariantWindow: assert property (@(posedge clk_i) !rst_n ||
+  InvariantCommit :
+  assert property (@(posedge clk_i) !rst_n || issue_commit == trap_head);
+  InvariantWindow :
+  assert property (@(posedge clk_i) !rst_n ||
       (nvp_tag_t'(issue_tail - issue_head) <= nvp_tag_t'(Slots) &&
        nvp_tag_t'(trap_head - issue_head) <= nvp_tag_t'(issue_tail - issue_head)));
 
@@ -612,15 +619,16 @@ module nvp_formal_top
     end
   end
 
-  InvariantMirror: assert property (@(posedge clk_i) !rst_n || mirror);
+  InvariantMirror :
+  assert property (@(posedge clk_i) !rst_n || mirror);
 
   // nvp_trap's window is empty while it is stopped (state 2)
   logic [1:0] trap_state;
 
   assign trap_state = u_trap.u_ctrl.state_q;
 
-  InvariantStopped: assert property (@(posedge clk_i) !rst_n || trap_state != 2'd2 ||
-      trap_head == trap_tail);
+  InvariantStopped :
+  assert property (@(posedge clk_i) !rst_n || trap_state != 2'd2 || trap_head == trap_tail);
 
   // Bank reads
   // The register and group of a bank read follow from the bank and the word.
@@ -628,8 +636,8 @@ module nvp_formal_top
   logic [NVP_BANKS-1:0] read_en;
   logic [NVP_BANKS-1:0][WordW-1:0] read_word;
 
-  assign read_win = u_vrf.u_read.win;
-  assign read_en = u_vrf.rd_en;
+  assign read_win  = u_vrf.u_read.win;
+  assign read_en   = u_vrf.rd_en;
   assign read_word = u_vrf.rd_word;
 
   logic [NVP_BANKS-1:0] read_bad;
@@ -637,22 +645,31 @@ module nvp_formal_top
   for (genvar b = 0; b < NVP_BANKS; b++) begin : g_read
     reg_t read_reg;
     logic [NVP_GROUP_W-1:0] read_group;
-    assign read_reg = read_word[b][WordW-1:WordW-RegW];
+    assign read_reg   = read_word[b][WordW-1:WordW-RegW];
     assign read_group = {read_word[b][0], BankW'(BankW'(b) - BankW'(read_reg))};
 
     always_comb begin
       read_bad[b] = 1'b0;
       for (int f = 0; f < NVP_FUS; f++) begin
-        if (read_win[b][f] && (int'(read_group) >= Groups ||
-            older_owes(rdreq[f].grp.tag, read_reg, int'(read_group), live_q, phase_q, has_q,
-                       written_q, vd_q, dest_q))) begin
+        if (read_win[b][f] && (int'(read_group) >= Groups || older_owes(
+                rdreq[f].grp.tag,
+                read_reg,
+                int'(read_group),
+                live_q,
+                phase_q,
+                has_q,
+                written_q,
+                vd_q,
+                dest_q
+            ))) begin
           read_bad[b] = 1'b1;
         end
       end
     end
 
     // A granted read never finds an older instruction that still owes the group
-    ReadAfterWrite: assert property (@(posedge clk_i) !rst_n || !read_en[b] || !read_bad[b]);
+    ReadAfterWrite :
+    assert property (@(posedge clk_i) !rst_n || !read_en[b] || !read_bad[b]);
   end
 
   // Writes
@@ -661,22 +678,33 @@ module nvp_formal_top
     logic behind;
     logic in_order;
     assign once = !written_q[write_slot[p]][write_dest[p]][write_group[p]];
-    assign behind = cleared_q[write_slot[p]][write_group[p]] &&
-        !older_uncleared(wrreq[p].tag, uncleared, phase_q);
-    assign in_order = !older_owes(wrreq[p].tag, reg_t'(wrreq[p].vreg), int'(write_group[p]),
-                                  live_q, phase_q, has_q, written_q, vd_q, dest_q);
+    assign behind = cleared_q[write_slot[p]][write_group[p]] && !older_uncleared(
+        wrreq[p].tag, uncleared, phase_q
+    );
+    assign in_order = !older_owes(
+        wrreq[p].tag,
+        reg_t'(wrreq[p].vreg),
+        int'(write_group[p]),
+        live_q,
+        phase_q,
+        has_q,
+        written_q,
+        vd_q,
+        dest_q
+    );
 
     // Only a group the instruction has, for a destination it names
-    WriteOwnGroup: assert property (@(posedge clk_i) !rst_n || !write_fire[p] || write_known[p]);
+    WriteOwnGroup :
+    assert property (@(posedge clk_i) !rst_n || !write_fire[p] || write_known[p]);
     // At most once
-    WriteOnce: assert property (@(posedge clk_i) !rst_n || !write_fire[p] || !write_known[p] ||
-        once);
+    WriteOnce :
+    assert property (@(posedge clk_i) !rst_n || !write_fire[p] || !write_known[p] || once);
     // Older than the horizon, or the horizon with the group cleared
-    WriteBehindHorizon: assert property (@(posedge clk_i) !rst_n || !write_fire[p] ||
-        !write_known[p] || behind);
+    WriteBehindHorizon :
+    assert property (@(posedge clk_i) !rst_n || !write_fire[p] || !write_known[p] || behind);
     // No older write of the same group is still due
-    WriteInOrder: assert property (@(posedge clk_i) !rst_n || !write_fire[p] || !write_known[p] ||
-        in_order);
+    WriteInOrder :
+    assert property (@(posedge clk_i) !rst_n || !write_fire[p] || !write_known[p] || in_order);
   end
 
   // A squash drops nothing that has already landed
@@ -686,23 +714,27 @@ module nvp_formal_top
     squash_bad = 1'b0;
     for (int j = 0; j < Slots; j++) begin
       for (int g = 0; g < Groups; g++) begin
-        if (live_q[j] && !nvp_older(rec_tag[j], squash.tag) &&
-            (rec_tag[j] != squash.tag || g > int'(squash.group)) &&
-            (landed_q[j][g] || written_q[j][0][g] || written_q[j][1][g])) begin
+        if (live_q[j] && !nvp_older(
+                rec_tag[j], squash.tag
+            ) && (rec_tag[j] != squash.tag || g > int'(squash.group)) &&
+                (landed_q[j][g] || written_q[j][0][g] || written_q[j][1][g])) begin
           squash_bad = 1'b1;
         end
       end
     end
   end
 
-  SquashUnlanded: assert property (@(posedge clk_i) !rst_n || !squash.valid || !squash_bad);
+  SquashUnlanded :
+  assert property (@(posedge clk_i) !rst_n || !squash.valid || !squash_bad);
 
   // Nothing lost: a done report finds every group of the instruction landed
   for (genvar p = 0; p < NVP_DPORTS; p++) begin : g_done_check
     logic slot_done;
-    assign slot_done = !same_record(done[p].tag, live_q, phase_q) ||
-        (has_q[done[p].tag[SlotW-1:0]] & ~landed_q[done[p].tag[SlotW-1:0]]) == '0;
-    NothingLost: assert property (@(posedge clk_i) !rst_n || !done[p].valid || slot_done);
+    assign slot_done = !same_record(
+        done[p].tag, live_q, phase_q
+    ) || (has_q[done[p].tag[SlotW-1:0]] & ~landed_q[done[p].tag[SlotW-1:0]]) == '0;
+    NothingLost :
+    assert property (@(posedge clk_i) !rst_n || !done[p].valid || slot_done);
   end
 
   // Issue
@@ -716,16 +748,18 @@ module nvp_formal_top
     nvp_dispatch_t entry;
     assign slot = rdreq[f].grp.tag[SlotW-1:0];
     assign group = rdreq[f].grp.group[GroupW-1:0];
-    assign own = same_record(rdreq[f].grp.tag, live_q, phase_q) &&
-        int'(rdreq[f].grp.group) < Groups && has_q[slot][group] && !issued_q[slot][group];
+    assign own = same_record(
+        rdreq[f].grp.tag, live_q, phase_q
+    ) && int'(rdreq[f].grp.group) < Groups && has_q[slot][group] && !issued_q[slot][group];
     assign entry = rdreq[f].grp.disp;
     assign element = rdreq[f].elem_group == entry.addr[NVP_ELEM_W-1:NVP_LANE_W] &&
         rdreq[f].elem_lane == entry.addr[NVP_LANE_W-1:0] &&
         reg_t'(rdreq[f].elem_reg) == reg_t'(entry.uop.vs2) + reg_t'(entry.addr[NVP_ELEM_W+1:NVP_ELEM_W]);
 
-    IssueOwnGroup: assert property (@(posedge clk_i) !rst_n || !rd_issued[f] || own);
-    ElementGroup: assert property (@(posedge clk_i) !rst_n || !rdreq[f].valid ||
-        !rdreq[f].elem_en || element);
+    IssueOwnGroup :
+    assert property (@(posedge clk_i) !rst_n || !rd_issued[f] || own);
+    ElementGroup :
+    assert property (@(posedge clk_i) !rst_n || !rdreq[f].valid || !rdreq[f].elem_en || element);
   end
 
   // No group is skipped: nvp_issue still has to reach every group that has not issued
@@ -742,13 +776,14 @@ module nvp_formal_top
     end
   end
 
-  NoGroupSkipped: assert property (@(posedge clk_i) !rst_n || !skipped);
+  NoGroupSkipped :
+  assert property (@(posedge clk_i) !rst_n || !skipped);
 
   // The design numbers instructions in program order and reuses a slot only
   // once its record has finished.
-  DispatchTag: assert property (@(posedge clk_i) !rst_n || !disp_fire ||
-      dispatched.tag == ghost_tail_q);
-  DispatchFreeRecord: assert property (@(posedge clk_i) !rst_n || !disp_fire ||
-      !live_q[dispatched.tag[SlotW-1:0]]);
+  DispatchTag :
+  assert property (@(posedge clk_i) !rst_n || !disp_fire || dispatched.tag == ghost_tail_q);
+  DispatchFreeRecord :
+  assert property (@(posedge clk_i) !rst_n || !disp_fire || !live_q[dispatched.tag[SlotW-1:0]]);
 
 endmodule

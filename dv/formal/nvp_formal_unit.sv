@@ -40,11 +40,11 @@ module nvp_formal_unit
     input  logic       [1:0] wr_gnt_i,
 
     // completion
-    output nvp_done_t [1:0] done_o,
-    output logic            effect_o,
-    output nvp_tag_t        effect_tag_o,
-    output logic [NVP_GROUP_W-1:0] effect_group_o,
-    output logic            empty_o
+    output nvp_done_t [            1:0] done_o,
+    output logic                        effect_o,
+    output nvp_tag_t                    effect_tag_o,
+    output logic      [NVP_GROUP_W-1:0] effect_group_o,
+    output logic                        empty_o
 );
 
   localparam int unsigned RegW = $clog2(Regs);
@@ -159,8 +159,9 @@ module nvp_formal_unit
   logic finished;
 
   assign head = job_q[0];
-  assign allowed = count_q != '0 && (!head.check || head.checked) &&
-      nvp_may_write(horizon_i, head.tag, head.group);
+  assign allowed = count_q != '0 && (!head.check || head.checked) && nvp_may_write(
+      horizon_i, head.tag, head.group
+  );
   assign wants = {head.wr_vd1, head.wr_vd} & ~head.written;
 
   // One port takes VD first and VD+1 after it
@@ -180,17 +181,17 @@ module nvp_formal_unit
       port = PortPair ? k : 0;
       if (request[k]) begin
         wrreq_o[port].valid = 1'b1;
-        wrreq_o[port].tag = head.tag;
-        wrreq_o[port].vreg = NVP_VREG_W'(k == 0 ? head.vd : RegW'(head.vd + 1'b1));
+        wrreq_o[port].tag   = head.tag;
+        wrreq_o[port].vreg  = NVP_VREG_W'(k == 0 ? head.vd : RegW'(head.vd + 1'b1));
         wrreq_o[port].group = head.group;
-        wrreq_o[port].mask = NVP_LANES'(head.mask);
+        wrreq_o[port].mask  = NVP_LANES'(head.mask);
       end
     end
   end
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      landed[k] = request[k] && wr_gnt_i[PortPair ? k : 0];
+      landed[k] = request[k] && wr_gnt_i[PortPair?k : 0];
     end
   end
 
@@ -212,7 +213,7 @@ module nvp_formal_unit
 
     if (clear_fire) begin
       job_d[clear_index].checked = !fault;
-      job_d[clear_index].fault = fault;
+      job_d[clear_index].fault   = fault;
     end
 
     if (finished) begin
@@ -234,7 +235,7 @@ module nvp_formal_unit
       logic [CountW-1:0] kept;
       logic cut;
       kept = '0;
-      cut = 1'b0;
+      cut  = 1'b0;
       for (int e = 0; e < Depth; e++) begin
         logic [NVP_LANES-1:0] keep;
         keep = nvp_squash_mask(squash_i, job_d[e].tag, job_d[e].group, NVP_LANES'(job_d[e].mask));
@@ -245,7 +246,7 @@ module nvp_formal_unit
           job_d[e].mask = keep[Lanes-1:0];
           if (job_d[e].tag == squash_i.tag) begin
             job_d[e].checked = 1'b1;
-            job_d[e].fault = 1'b0;
+            job_d[e].fault   = 1'b0;
           end
         end
       end
@@ -264,8 +265,8 @@ module nvp_formal_unit
   end
 
   for (genvar e = 1; e < Depth; e++) begin : g_suffix
-    SquashYoungEnd: assert property (@(posedge clk_i) !rst_ni || !squash_i.valid ||
-        !survives[e] || survives[e-1]);
+    SquashYoungEnd :
+    assert property (@(posedge clk_i) !rst_ni || !squash_i.valid || !survives[e] || survives[e-1]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -276,23 +277,23 @@ module nvp_formal_unit
       fault_tag_q <= '0;
       done_q <= '0;
     end else begin
-      job_q <= job_d;
+      job_q   <= job_d;
       count_q <= count_d;
       if (squash_i.valid) begin
         fault_held_q <= 1'b0;
       end else if (clear_fire && fault) begin
         fault_held_q <= 1'b1;
-        fault_tag_q <= clear_o.tag;
+        fault_tag_q  <= clear_o.tag;
       end
       done_q <= '0;
       if (finished && head.last) begin
         done_q[head.store].valid <= 1'b1;
-        done_q[head.store].tag <= head.tag;
+        done_q[head.store].tag   <= head.tag;
       end
     end
   end
 
-  assign done_o = done_q;
+  assign done_o  = done_q;
   assign empty_o = count_q == '0 && done_q == '0;
 
 endmodule

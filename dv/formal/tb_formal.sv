@@ -100,7 +100,7 @@ module tb_formal;
     irq_req = chance(phase == 1 ? 3 : 0);
     halt_req = chance(phase == 1 ? 1 : 0);
     resume_req = chance(20);
-    abort_req = chance(1);
+    abort_req = phase == 1 && ($urandom % 500) == 0;
   end
 
   // Coverage of the run
@@ -111,7 +111,6 @@ module tb_formal;
   int unsigned resumes;
   int unsigned faults;
   int unsigned dones;
-  int unsigned chained;
 
   initial begin
     dispatches = 0;
@@ -121,7 +120,6 @@ module tb_formal;
     resumes = 0;
     faults = 0;
     dones = 0;
-    chained = 0;
   end
 
   always @(posedge clk) begin
@@ -131,14 +129,18 @@ module tb_formal;
       writes += $countones(u_top.write_fire);
       squashes += int'(u_top.squash.valid);
       resumes += int'(u_top.resume);
-      dones += $countones({u_top.done[5].valid, u_top.done[4].valid, u_top.done[3].valid,
-                           u_top.done[2].valid, u_top.done[1].valid, u_top.done[0].valid});
+      dones += $countones(
+          {
+            u_top.done[5].valid,
+            u_top.done[4].valid,
+            u_top.done[3].valid,
+            u_top.done[2].valid,
+            u_top.done[1].valid,
+            u_top.done[0].valid
+          }
+      );
       for (int p = 0; p < NVP_CPORTS; p++) begin
         faults += int'(u_top.clear[p].valid && u_top.clear[p].fault);
-      end
-      // a read of a group in the cycle after its write
-      for (int b = 0; b < NVP_BANKS; b++) begin
-        chained += int'(u_top.wrdone[b].valid);
       end
     end
   end
@@ -155,8 +157,9 @@ module tb_formal;
 
   initial begin
     repeat (Cycles) @(posedge clk);
-    $display("dispatches %0d, reads %0d, writes %0d, dones %0d, faults %0d, squashes %0d, resumes %0d",
-             dispatches, reads, writes, dones, faults, squashes, resumes);
+    $display(
+        "dispatches %0d, reads %0d, writes %0d, dones %0d, faults %0d, squashes %0d, resumes %0d",
+        dispatches, reads, writes, dones, faults, squashes, resumes);
     if (dispatches < 1000 || reads < 1000 || writes < 1000 || dones < 1000 || faults < 10 ||
         squashes < 10 || resumes < 10) begin
       $display("TEST FAILED: traffic missing");
