@@ -175,14 +175,15 @@ test:
 # undecided or timed-out task counts as a failure.
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TASKS := pdr read write lanes
+FORMAL_TASKS := pdr read write lanes abort
 FORMAL_SV := $(wildcard dv/formal/*.sv)
 
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -f $(FORMAL_BUILD)/results.txt; start=$$(date +%s); \
 	$(MAKE) --no-print-directory -s formal-proof; \
-	$(MAKE) --no-print-directory -s formal-sim 2>&1 | grep -E '^(PASS|FAIL) ' >> $(FORMAL_BUILD)/results.txt \
+	$(MAKE) --no-print-directory -s formal-sim 2>&1 | tee $(FORMAL_BUILD)/sim.txt | grep -v -E '^(PASS|FAIL) '; \
+	grep -E '^(PASS|FAIL) ' $(FORMAL_BUILD)/sim.txt >> $(FORMAL_BUILD)/results.txt \
 	  || echo "FAIL formal-sim" >> $(FORMAL_BUILD)/results.txt; \
 	cat $(FORMAL_BUILD)/results.txt; \
 	pass=$$(grep -c '^PASS ' $(FORMAL_BUILD)/results.txt); fail=$$(grep -c '^FAIL ' $(FORMAL_BUILD)/results.txt); \
@@ -204,10 +205,14 @@ $(FORMAL_BUILD)/sim/Vtb: dv/formal/tb.f $(FORMAL_SV) $(RTL_SRC)
 	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D) --top-module tb_formal -f dv/formal/tb.f -o Vtb > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
+# The run goes on past a failed assertion and lists every one that failed
 formal-sim: $(FORMAL_BUILD)/sim/Vtb
-	@$< $(RUN_FLAGS) > $(FORMAL_BUILD)/sim/run.log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q "TEST PASSED" $(FORMAL_BUILD)/sim/run.log; then echo "PASS formal-sim"; \
-	  else grep -m3 -E "Error|FAILED" $(FORMAL_BUILD)/sim/run.log; echo "FAIL formal-sim"; exit 1; fi
+	@$< $(RUN_FLAGS) +verilator+error+limit+100000000 > $(FORMAL_BUILD)/sim/run.log 2>&1; rc=$$?; \
+	  failed=$$(grep -o 'Assertion failed in [^:]*' $(FORMAL_BUILD)/sim/run.log | sort | uniq -c); \
+	  if [ $$rc -eq 0 ] && [ -z "$$failed" ] && grep -q "TEST PASSED" $(FORMAL_BUILD)/sim/run.log; then \
+	    echo "PASS formal-sim"; \
+	  else echo "$$failed"; grep -E "TEST FAILED|%Error" $(FORMAL_BUILD)/sim/run.log | grep -v Assertion | head -3; \
+	    echo "FAIL formal-sim"; exit 1; fi
 
 # Mutants of the units whose own tests pass
 MUTANT_UNITS ?= cmdq loop issue trap vrf mac lsu tcm count fma cordic perm
