@@ -380,13 +380,172 @@ requests do not pile up behind a trap and hold the unit at one point.
 ``trap_random_3_piled`` and ``trap_fir_piled`` run without that pause, with
 the traffic of their base cases, because the piled-up schedule found failures
 of its own. A case that fails for a known reason is listed with its first
-failure in ``dv/known_failures.txt``, and ``make test`` counts it apart. The
-list is empty on this tree.
+failure in ``dv/known_failures.txt``, and ``make test`` counts it apart. On
+this tree the list holds only the formal checks of "Formal".
 
 For a binary32 trap the model predicts the point as for a fault, and the host
 resumes without changing anything, so the trapping element writes its default
 result on resume. The run without traps that every run is compared with
 resumes its own binary32 traps in the same way.
+
+Formal
+------
+
+``make formal`` checks nvp_issue, nvp_vrf and nvp_trap together, connected
+as in nvp_top, in the harness ``dv/formal/nvp_formal_top.sv`` at two lanes and
+four registers. nvp_issue and nvp_trap are built with two groups per register,
+the smallest size at which a chain crosses from one group to the next.
+nvp_vrf only accepts eight groups, so it is built with eight and sees groups 0
+and 1. Its banks are the simulation model of nvp_ram_2p. The harness writes
+zeros and never looks at operand data, so Yosys drops the bank contents. The
+design's own assertions use implication, which the Yosys front end does not
+take, so the proofs read the RTL with SYNTHESIS defined and those assertions
+run in ``formal-sim`` only.
+
+Every input of the harness is free and is shaped into legal traffic, so the
+proofs carry no assumption. The traffic keeps these contracts of the
+specification:
+
+=================== ============================================================
+Contract            Traffic of the harness
+=================== ============================================================
+Dispatch            Any instruction decode can produce, with one or two groups:
+                    VD+1 only on the rotator and permute units, element
+                    operands only on MAC and FMA, element numbers with eight
+                    lanes to a group, and the resume context of nvp_trap on the
+                    first dispatch after a resume (interface specification
+                    "Instruction encoding", issue document "Dispatch and
+                    release", trap document "Resume")
+Operand groups      Five units take groups from their collectors in order after
+                    any delay and hold up to two each (register file document
+                    "Collectors"). ``lsu_space_i`` is free
+Clears              Every group of a load, a store, a binary32 instruction with
+                    a trap enabled and a VMVS clears once, in group order, or
+                    reports a fault on a lane it has. Nothing more of an
+                    instruction clears after its fault (interface
+                    specification "Uncleared instructions and the horizon")
+Writes              A write is asked for only while ``nvp_may_write`` allows it
+                    on ``horizon_o`` and is held until ``wr_gnt_o``
+                    (architecture "Commit and the horizon", register file
+                    document "Writes")
+Squash              Every unit cuts its groups with ``nvp_squash_mask``, and the
+                    kept lanes of the trapping instruction count as cleared
+                    (trap document "The squash", interface specification
+                    "Entry")
+Done                A unit reports done after the effects of the last group
+                    (issue document "Dispatch and release")
+Host                Interrupt, HALT, RESUME and ABORT requests in any cycle.
+                    ``quiescent_i`` is high when every unit and the window are
+                    empty (interface specification "Requests" and "Abort",
+                    trap document "Stopped and quiescent")
+=================== ============================================================
+
+The harness keeps a record for every window slot from dispatch until every
+group the instruction has has cleared and landed: the groups (from the group
+of a resume element to the group count, cut back by a squash), the
+destinations, and which groups have issued, cleared, been written and landed.
+The properties compare the design with these records. Each is a clocked
+``assert property`` of one expression.
+
+======================= ========================================================
+Property                Meaning
+======================= ========================================================
+``ReadAfterWrite``      No bank read of register r group g is granted while an
+                        older instruction still owes a write of r group g
+``WriteInOrder``        No write of r group g lands while an older instruction
+                        still owes one
+``WriteOwnGroup``       A write lands only for a group its instruction has, on VD
+                        or VD+1 as the instruction names them
+``WriteOnce``           Each destination of each group is written at most once
+``WriteBehindHorizon``  A write lands only when every older instruction has
+                        cleared all its groups and its own group has cleared
+``HorizonMatches``      ``horizon_o`` is the oldest instruction with a group that
+                        has not cleared, with its cleared mask
+``SquashUnlanded``      A squash drops no group that has been written or landed
+``NothingLost``         A done report finds every group of its instruction landed
+``IssueOwnGroup``       Each group an instruction has issues once
+``NoGroupSkipped``      nvp_issue still has to reach every group that has not
+                        issued
+``ElementGroup``        An element operand is read from register VS2 +
+                        ADDR[7:6], group ADDR[5:3], lane ADDR[2:0]
+``DispatchTag``,        Tags follow program order from the tail that each squash
+``DispatchFreeRecord``  cuts back, and a slot is reused only after its record
+                        has finished
+``Invariant*``          The shared tail, commit pointer and window bounds of
+                        nvp_issue and nvp_trap, and nvp_trap's cleared masks
+                        against the records, written for an induction
+======================= ========================================================
+
+``make formal`` runs five SymbiYosys tasks, four at a time, each with its own
+properties and a limit of 280 s, and then ``formal-sim``. A depth of N covers
+the reset cycle and the N-1 cycles after it. At depth 10 a group can travel
+from dispatch to its write and a load can fault and be squashed, but the
+window never fills, tags do not wrap, and a resume followed by a new dispatch
+is out of reach. Only ``DispatchTag`` is proved for every depth.
+
+======== ================================== =============== ====================
+Task     Properties                         Mode            Result on this tree
+======== ================================== =============== ====================
+pdr      DispatchTag                        abc pdr         proved
+read     ReadAfterWrite, WriteInOrder       abc bmc3, 8     no failure
+write    all others but the two of lanes    abc bmc3, 10    no failure
+lanes    ElementGroup, NoGroupSkipped       abc bmc3, 8     fails (ElementGroup)
+abort    all but the two of lanes, ABORT    abc bmc3, 10    fails (IssueOwnGroup
+         requests on                                        at step 9)
+======== ================================== =============== ====================
+
+The tasks read, write and lanes tie ABORT requests off, so that they look past
+the abort failure below. ``formal-sim`` runs the same harness in Verilator for
+200,000 cycles of random choices, with every property above and the design's
+own assertions, and goes on past a failed assertion so that it lists all of
+them. During a trap entry every unit moves at once, because ``EntryBounded``
+in nvp_trap_ctrl relies on units that clear promptly. The run also fails when
+dispatches, reads, writes, done reports, faults, squashes or resumes are too
+few. It fails on this tree for the reasons below.
+
+The failures are left in. They come from design faults, and the failing
+checks are listed in ``dv/known_failures.txt``:
+
+- nvp_issue takes element numbers apart with its ``Lanes`` parameter, where
+  the specification, nvp_loop and nvp_trap put eight lanes in a group. At two
+  lanes an element operand at ADDR 8 (group 1, lane 0) is read from group 0,
+  and an instruction resumed at element 9 starts at group 4 in nvp_issue
+  while nvp_trap_commit waits for group 1, which then never issues. The
+  horizon stays put and the next trap entry never ends (``ElementGroup`` in
+  lanes, ``NoGroupSkipped`` and ``EntryBounded`` in ``formal-sim``). The
+  record of such an instruction keeps waiting for the skipped group, so
+  ``ReadAfterWrite`` and ``DispatchFreeRecord`` fire after it in
+  ``formal-sim`` as well. The shipped build has eight lanes and is not
+  affected.
+- An ABORT squashes instructions whose slots may still wait in a unit queue
+  of nvp_issue behind an older instruction. A resume flushes those queues,
+  but an abort returns to running without one. A new instruction that takes
+  the same slot is then offered by both queues and issues its groups twice
+  (``IssueOwnGroup`` in abort at step 9: two FMA instructions are
+  dispatched, an ABORT during an interrupt entry squashes the second while
+  the first still issues, and the FMA queue then offers a group of the
+  control instruction dispatched next into the freed slot). With the element
+  numbers of nvp_issue corrected in a scratch copy, ``formal-sim`` with
+  frequent aborts reports ``ReadTagsDistinct`` in nvp_vrf and
+  ``IssueOwnGroup`` for the same fault.
+- An ABORT also leaves clear the ready bits of squashed groups that had
+  issued, since only a resume sets every ready bit again. A later instruction
+  that reads or writes such a group waits forever. No property states
+  progress, so this shows only as a hang: with the element numbers corrected
+  in the scratch copy, ``formal-sim`` stops dispatching after an abort with a
+  full window, empty units and the group 1 ready bits of all four registers
+  clear, and fails its traffic counts.
+
+An inductive proof of the bounded properties needs invariants that tie every
+collector entry and every unit group to its record. They have not been
+written, ``abc pdr`` did not close those properties within the time limit,
+and k-induction with the ``Invariant*`` properties alone fails. Not checked
+at all: operand and result data, write-after-read order, progress (a hang
+shows only through ``EntryBounded`` and the traffic counts of
+``formal-sim``), the real functional units, reset after the first cycle, and
+the third invariant of the requirements (loop and address state at commit).
+``make formal`` took 156 s on this machine, and about 230 s while other jobs
+ran beside it.
 
 Planned cases
 -------------

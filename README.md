@@ -61,6 +61,7 @@ make lint      # Verilator -Wall and slang on the simulation and the shipped bui
 make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test      # unit and top-level tests; closes with "N passed, N failed"
 make mutants   # the mutant table (dv/mutants/mutants.tsv) against the unit tests
+make formal    # SymbiYosys on issue, register file and trap at two lanes, then the harness in Verilator
 make synth     # OpenROAD flow synthesis for IHP SG13G2 and slow-corner timing (not in CI)
 ```
 
@@ -159,7 +160,22 @@ built yet, or a weakness that is known.
 - The SDC's port budgets (a quarter of the period, at least 0.2 ns) and clock
   uncertainty (0.3 ns setup, 0.1 ns hold) are working assumptions, not figures
   of the specification.
-- Coverage and formal proofs have not been run.
+- Coverage has not been run.
+- `make formal` fails on two design faults, both listed in
+  `dv/known_failures.txt`. At two lanes nvp_issue takes element numbers apart
+  with its own lane count instead of eight lanes to a group, so an element
+  operand above group 0 is read from the wrong group and a resume above group
+  0 hangs (task lanes and formal-sim). After an ABORT, squashed slots that
+  still wait in a unit queue of nvp_issue are not flushed, and a new
+  instruction that takes such a slot issues its groups twice or on the wrong
+  unit (task abort and formal-sim). The ABORT also leaves clear the ready
+  bits of squashed groups that had issued, so a later instruction that uses
+  such a group hangs (formal-sim). The shipped eight-lane build has the two
+  ABORT faults but not the lane fault.
+- The formal checks of `make formal` are bounded at depth 8 or 10, except the
+  tag order, which is proved for every depth. The inductive invariants that
+  tie the collectors and units to the harness records are not written (see
+  the test plan, section "Formal").
 - The chained reduction whose producer traps (a VREDSUM behind a load that
   faults in its last group) is planned in the test plan but not written.
 - Mutant M05 (a loop bound in the scoreboard read one bit past the end of its
