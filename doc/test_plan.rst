@@ -483,19 +483,21 @@ from dispatch to its write and a load can fault and be squashed, but the
 window never fills, tags do not wrap, and a resume followed by a new dispatch
 is out of reach. Only ``DispatchTag`` is proved for every depth.
 
-======== ================================== =============== ====================
-Task     Properties                         Mode            Result on this tree
-======== ================================== =============== ====================
+======== ================================== =============== =====================
+Task     Properties                         Mode, depth     Result on this tree
+======== ================================== =============== =====================
 pdr      DispatchTag                        abc pdr         proved
 read     ReadAfterWrite, WriteInOrder       abc bmc3, 8     no failure
-write    all others but the two of lanes    abc bmc3, 10    no failure
-lanes    ElementGroup, NoGroupSkipped       abc bmc3, 8     fails (ElementGroup)
-abort    all but the two of lanes, ABORT    abc bmc3, 10    fails (IssueOwnGroup
-         requests on                                        at step 9)
-======== ================================== =============== ====================
+write    every other property but the two   abc bmc3, 10    no failure
+         of lanes
+lanes    ElementGroup, NoGroupSkipped       abc bmc3, 8     fails (ElementGroup
+                                                            at step 3)
+abort    IssueOwnGroup, DispatchFreeRecord  abc bmc3, 10    fails (IssueOwnGroup
+         with ABORT requests                                at step 9)
+======== ================================== =============== =====================
 
 The tasks read, write and lanes tie ABORT requests off, so that they look past
-the abort failure below. ``formal-sim`` runs the same harness in Verilator for
+the ABORT faults below. ``formal-sim`` runs the same harness in Verilator for
 200,000 cycles of random choices, with every property above and the design's
 own assertions, and goes on past a failed assertion so that it lists all of
 them. During a trap entry every unit moves at once, because ``EntryBounded``
@@ -520,8 +522,8 @@ checks are listed in ``dv/known_failures.txt``:
 - An ABORT squashes instructions whose slots may still wait in a unit queue
   of nvp_issue behind an older instruction. A resume flushes those queues,
   but an abort returns to running without one. A new instruction that takes
-  the same slot is then offered by both queues and issues its groups twice
-  (``IssueOwnGroup`` in abort at step 9: two FMA instructions are
+  the same slot is then offered by the stale entry as well, so its groups
+  issue twice or on the wrong unit (``IssueOwnGroup`` in abort at step 9: two FMA instructions are
   dispatched, an ABORT during an interrupt entry squashes the second while
   the first still issues, and the FMA queue then offers a group of the
   control instruction dispatched next into the freed slot). With the element
