@@ -50,6 +50,15 @@ module nvp_cordic_iter
     logic [InnerW-1:0] x_shifted;
     logic [InnerW-1:0] y_shifted;
     logic [InnerW-1:0] angle;
+    logic [InnerW-1:0] x_up;
+    logic [InnerW-1:0] x_down;
+    logic [InnerW-1:0] y_up;
+    logic [InnerW-1:0] y_down;
+    logic [InnerW-1:0] z_up;
+    logic [InnerW-1:0] z_down;
+    logic [InnerW-1:0] x_next;
+    logic [InnerW-1:0] y_next;
+    logic [InnerW-1:0] z_next;
 
     always_comb begin
       unique case (Kind)
@@ -72,20 +81,46 @@ module nvp_cordic_iter
       endcase
     end
 
+    // both directions
     always_comb begin
-      x[slot+1] = x[slot];
-      y[slot+1] = y[slot];
-      z[slot+1] = z[slot];
-      if (active) begin
-        unique case (elem_i.mode)
-          NVP_CORDIC_CIRC: x[slot+1] = up ? x[slot] - y_shifted : x[slot] + y_shifted;
-          NVP_CORDIC_HYP:  x[slot+1] = up ? x[slot] + y_shifted : x[slot] - y_shifted;
-          default:         ;
-        endcase
-        y[slot+1] = up ? y[slot] + x_shifted : y[slot] - x_shifted;
-        z[slot+1] = up ? z[slot] - angle : z[slot] + angle;
-      end
+      unique case (elem_i.mode)
+        NVP_CORDIC_CIRC: begin
+          x_up   = x[slot] - y_shifted;
+          x_down = x[slot] + y_shifted;
+        end
+        NVP_CORDIC_HYP: begin
+          x_up   = x[slot] + y_shifted;
+          x_down = x[slot] - y_shifted;
+        end
+        default: begin
+          x_up   = x[slot];
+          x_down = x[slot];
+        end
+      endcase
+      y_up   = y[slot] + x_shifted;
+      y_down = y[slot] - x_shifted;
+      z_up   = z[slot] - angle;
+      z_down = z[slot] + angle;
     end
+
+    // The direction of a later slot is the sign of the slot before, which
+    // settles only after a full carry. We select its two results with AND-OR
+    // instead of a multiplexer, because synthesis folds an add and a subtract
+    // under a multiplexer into one adder whose carry-in then waits for the
+    // sign, and the stage missed 15.6 ns at the slow corner that way.
+    if (slot == 0) begin : g_early
+      assign x_next = up ? x_up : x_down;
+      assign y_next = up ? y_up : y_down;
+      assign z_next = up ? z_up : z_down;
+    end else begin : g_late
+      assign x_next = ({InnerW{up}} & x_up) | ({InnerW{!up}} & x_down);
+      assign y_next = ({InnerW{up}} & y_up) | ({InnerW{!up}} & y_down);
+      assign z_next = ({InnerW{up}} & z_up) | ({InnerW{!up}} & z_down);
+    end
+
+    assign x[slot+1] = active ? x_next : x[slot];
+    assign y[slot+1] = active ? y_next : y[slot];
+    assign z[slot+1] = active ? z_next : z[slot];
   end
 
   always_ff @(posedge clk_i) begin
