@@ -336,13 +336,13 @@ product lies entirely below field bit 49.
 Limitations
 -----------
 
-- No synthesis for the PDK and no timing analysis has been run. As a rough
-  guide we counted gate levels with Yosys (``synth``, ``abc`` to simple gates,
-  ``ltp``), which maps adders almost as ripple chains: a lone 32-bit add comes
-  to 62 levels, UN to 61, NM to 47 and the round step to 40. AD, with its
-  76-bit adders, comes to 122, against 166 for the longest path of an
-  nvp_mac lane. AD is therefore the stage to watch, and a faster adder or a
-  split of the compound add may be needed.
+- The unit has been timed on its own only, in a quick synthesis outside the
+  flow: Yosys (``synth -flatten``, ``dfflibmap``, ``abc``) onto the IHP SG13G2
+  cells at the slow corner, then OpenSTA at 15.625 ns with a quarter period of
+  delay on every port, gain buffering and no placement. It comes to 87,554
+  cells with a setup slack of 3.27 ns. The longest path is the add in AD, from
+  ``product_q`` to ``mag_q`` in 11.9 ns, which leaves room for wires but
+  little for more logic in that stage. The run is not a make target.
 - The special result rides from UN to NM as 36 bits per lane, and the WR
   queue holds three results per lane, about 1,800 flops in all.
 - The FTZ reading of VFMIN, VFMAX, the compares, VFABS, VFNEG and VQCVTF, the
