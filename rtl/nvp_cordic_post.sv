@@ -31,7 +31,8 @@ module nvp_cordic_post
   localparam int unsigned Fraction = Width + Guard - 1;
   localparam int unsigned SumW = InnerW + 4;
   localparam int unsigned Terms = NVP_CORDIC_GAIN_TERMS;
-  localparam int unsigned Levels = nvp_cordic_carry_save_levels(Terms);
+  localparam int unsigned Rows = Terms + 1;
+  localparam int unsigned Levels = nvp_cordic_carry_save_levels(Rows);
   localparam logic [SumW-1:0] Ln2 = SumW'(nvp_cordic_scaled(NVP_CORDIC_LN2, Width));
   localparam logic [InnerW-1:0] AtanSum = InnerW'(nvp_cordic_atan_sum(Width));
   localparam logic [SumW-1:0] SaturateHigh = SumW'({1'b0, {(Width - 1) {1'b1}}});
@@ -48,8 +49,9 @@ module nvp_cordic_post
   logic             [ SumW-1:0]           z_wide;
   logic             [Terms-1:0][SumW-1:0] x_terms;
   logic             [Terms-1:0][SumW-1:0] y_terms;
-  logic             [Terms-1:0][SumW-1:0] x_rows           [Levels+1];
-  logic             [Terms-1:0][SumW-1:0] y_rows           [Levels+1];
+  logic             [ Rows-1:0][SumW-1:0] x_rows           [Levels+1];
+  logic             [ Rows-1:0][SumW-1:0] y_rows           [Levels+1];
+  logic             [ SumW-1:0]           negation_ones;
   sum_pair_t                              x_gain;
   sum_pair_t                              y_gain;
   logic             [ SumW-1:0]           ln2_multiple;
@@ -94,6 +96,27 @@ module nvp_cordic_post
     return ((a & b) | (a & c) | (b & c)) << 1;
   endfunction
 
+  // Terms of each mode that are used and subtracted
+  function automatic int unsigned negated_terms(logic hyperbolic);
+    int unsigned count;
+    count = 0;
+    for (int unsigned term = 0; term < Terms; term++) begin
+      if (hyperbolic) begin
+        if (NVP_CORDIC_HYP_USED[term] && NVP_CORDIC_HYP_NEG[term] &&
+            32'(NVP_CORDIC_HYP_SHIFT[term]) <= Fraction) begin
+          count++;
+        end
+      end else if (NVP_CORDIC_CIRC_USED[term] && NVP_CORDIC_CIRC_NEG[term] &&
+                   32'(NVP_CORDIC_CIRC_SHIFT[term]) <= Fraction) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  localparam logic [SumW-1:0] CircOnes = SumW'(negated_terms(1'b0));
+  localparam logic [SumW-1:0] HypOnes = SumW'(negated_terms(1'b1));
+
   assign x_wide = SumW'($signed(x_i));
   assign y_wide = SumW'($signed(y_i));
   assign z_wide = SumW'($signed(z_i));
@@ -124,21 +147,24 @@ module nvp_cordic_post
         used = CircUsed;
         negative = NVP_CORDIC_CIRC_NEG[term];
       end
-      x_terms[term] = !used ? '0 : negative ? -x_term : x_term;
-      y_terms[term] = !used ? '0 : negative ? -y_term : y_term;
+      x_terms[term] = !used ? '0 : negative ? ~x_term : x_term;
+      y_terms[term] = !used ? '0 : negative ? ~y_term : y_term;
     end
   end
 
-  assign x_rows[0] = x_terms;
-  assign y_rows[0] = y_terms;
+  // A subtracted term enters as its complement, and the ones that complete
+  // the negations come in as one more row. That saves a carry chain per term.
+  assign negation_ones = (elem_i.mode == NVP_CORDIC_HYP) ? HypOnes : CircOnes;
+  assign x_rows[0] = {negation_ones, x_terms};
+  assign y_rows[0] = {negation_ones, y_terms};
 
   // carry-save tree
   // The terms are reduced to two rows by 3:2 compressors, and G2 adds the
   // rows. A chain of carry-propagate adders here missed 15.6 ns at the slow
   // corner.
   for (genvar level = 0; level < Levels; level++) begin : g_level
-    localparam int unsigned Rows = nvp_cordic_carry_save_rows(Terms, level);
-    localparam int unsigned Groups = Rows / 3;
+    localparam int unsigned LevelRows = nvp_cordic_carry_save_rows(Rows, level);
+    localparam int unsigned Groups = LevelRows / 3;
 
     for (genvar group = 0; group < Groups; group++) begin : g_group
       assign x_rows[level+1][2*group] = x_rows[level][3*group] ^ x_rows[level][3*group+1] ^
@@ -153,8 +179,8 @@ module nvp_cordic_post
       );
     end
 
-    for (genvar row = 3 * Groups; row < Terms; row++) begin : g_pass
-      if (row < Rows) begin : g_row
+    for (genvar row = 3 * Groups; row < Rows; row++) begin : g_pass
+      if (row < LevelRows) begin : g_row
         assign x_rows[level+1][row-Groups] = x_rows[level][row];
         assign y_rows[level+1][row-Groups] = y_rows[level][row];
       end else begin : g_empty
