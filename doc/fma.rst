@@ -336,13 +336,9 @@ product lies entirely below field bit 49.
 Limitations
 -----------
 
-- The unit has been timed on its own only, in a quick synthesis outside the
-  flow: Yosys (``synth -flatten``, ``dfflibmap``, ``abc``) onto the IHP SG13G2
-  cells at the slow corner, then OpenSTA at 15.625 ns with a quarter period of
-  delay on every port, gain buffering and no placement. It comes to 87,554
-  cells with a setup slack of 3.27 ns. The longest path is the add in AD, from
-  ``product_q`` to ``mag_q`` in 11.9 ns, which leaves room for wires but
-  little for more logic in that stage. The run is not a make target.
+- The longest path of the unit is the add in AD, from ``product_q`` to
+  ``mag_q``. It fits the clock with room for wires but little for more logic
+  in that stage.
 - The special result rides from UN to NM as 36 bits per lane, and the WR
   queue holds three results per lane, about 1,800 flops in all.
 - The FTZ reading of VFMIN, VFMAX, the compares, VFABS, VFNEG and VQCVTF, the

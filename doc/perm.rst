@@ -249,16 +249,8 @@ Limitations
 - A first group waits for the previous instruction to pick all its outputs,
   which loses one to three write cycles per instruction.
 - The crossbar is a 128-to-1 multiplexer per lane and the buffer is 4,096
-  flops, and the two make up most of the unit. In a quick synthesis outside
-  the flow (Yosys ``synth -flatten``, ``dfflibmap`` and ``abc`` onto the IHP
-  SG13G2 cells at the slow corner) nvp_perm comes to 50,953 cells, about
-  6,500 of them in nvp_perm_reduce. OpenSTA at 15.625 ns with a quarter period
-  of delay on every port, gain buffering and no placement gives a setup slack
-  of 3.90 ns, from the operand port into the first reduction stage, and 7.0 ns
-  between flops. The run is not a make target.
+  flops, and the two make up most of the unit.
 - The drop of stale groups after a squash depends on the collector's latency
   in nvp_vrf. A squash input to nvp_vrf would make it unnecessary.
-- A resumed VMVS is assumed to enter with the groups below its resume group
-  already cleared. nvp_perm clears only the groups it receives.
 - With an odd VL, VZIP and VUNZIP follow the same element rule, which the
   specification leaves open.

@@ -146,12 +146,6 @@ and address handshakes in the first cycle after that reset.
 Timing
 ------
 
-In a quick synthesis outside the flow (Yosys ``synth -flatten``, ``dfflibmap``
-and ``abc`` onto the IHP SG13G2 cells at the slow corner, with the macros read
-from their slow-corner Liberty files) nvp_tcm comes to 21,381 cells and 32
-macros, most of the cells in ``nvp_tcm_axi``. OpenSTA at 15.625 ns with a
-quarter period of delay on every port, gain buffering and no placement gives a
-setup slack of 3.08 ns, on the slot plan from the read side's plan pointer to
-the write side's. Core read data leaves the unit 7.45 ns after the clock edge,
-7.27 ns of it the macro's access time, so nvp_lsu has about 7.7 ns for it
-before its next register. The run is not a make target.
+Most of the unit's cells are in ``nvp_tcm_axi``. Core read data leaves the
+unit late in the cycle, most of the delay being the macro's access time, so
+nvp_lsu has only part of the period for it.
