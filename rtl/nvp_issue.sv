@@ -49,13 +49,13 @@ module nvp_issue
   localparam int unsigned SlotW = NVP_SLOT_W;
   localparam int unsigned RegW = $clog2(Regs);
   localparam int unsigned GroupW = $clog2(Groups);
-  localparam int unsigned LaneW = $clog2(Lanes);
   localparam int unsigned Clears = 2 * NVP_FUS;
 
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [NVP_GROUP_W:0] count_t;
   typedef logic [RegW-1:0] reg_t;
   typedef logic [GroupW-1:0] group_t;
+  typedef logic [NVP_LANE_W-1:0] lane_t;
 
   // Window pointers
   nvp_tag_t head_q;
@@ -81,8 +81,8 @@ module nvp_issue
   logic [Slots-1:0] elem_en_d;
   logic [Slots-1:0] may_trap_q;
   logic [Slots-1:0] may_trap_d;
-  logic [Slots-1:0][LaneW-1:0] start_lane_q;
-  logic [Slots-1:0][LaneW-1:0] start_lane_d;
+  lane_t [Slots-1:0] start_lane_q;
+  lane_t [Slots-1:0] start_lane_d;
   group_t [Slots-1:0] elem_group_q;
   group_t [Slots-1:0] elem_group_d;
 
@@ -102,7 +102,6 @@ module nvp_issue
   logic disp_has_unit;
   logic [2:0] disp_port;
   logic disp_may_trap;
-  logic [NVP_ELEM_W-1:0] disp_elem;
   count_t disp_start;
   logic disp_work;
 
@@ -148,10 +147,12 @@ module nvp_issue
                          (disp_i.uop.unit == NVP_UNIT_FMA &&
                           (disp_i.mode.trap_ovf || disp_i.mode.trap_inv)) ||
                          (disp_i.uop.unit == NVP_UNIT_PERM && disp_i.uop.func == NVP_PERM_VMVS);
-  assign disp_elem = disp_i.addr[NVP_ELEM_W-1:0];
 
-  // A resumed instruction starts at the group of its resume element
-  assign disp_start = disp_i.resume.resumed ? count_t'(disp_i.resume.elem[NVP_ELEM_W-1:LaneW]) : '0;
+  // Element numbers have eight lanes to a group whatever Lanes is, as in
+  // nvp_loop and nvp_trap. A resumed instruction starts at the group of its
+  // resume element.
+  assign disp_start = disp_i.resume.resumed ?
+      count_t'(disp_i.resume.elem[NVP_ELEM_W-1:NVP_LANE_W]) : '0;
   assign disp_work = disp_i.groups > disp_start;
 
   always_comb begin
@@ -264,7 +265,7 @@ module nvp_issue
       request.grp.last = next_q[slot] + 1'b1 == groups_q[slot];
       request.grp.mask = request.grp.last ? entry.last_mask : '1;
       if (first) begin
-        request.grp.mask &= {Lanes{1'b1}} << start_lane_q[slot];
+        request.grp.mask &= NVP_LANES'(Lanes'({Lanes{1'b1}} << start_lane_q[slot]));
       end
       request.grp.disp = entry;
       request.src_en = {entry.uop.rd_vs3, entry.uop.rd_vs2, entry.uop.rd_vs1};
@@ -274,7 +275,7 @@ module nvp_issue
       request.elem_en = elem_read;
       request.elem_reg = NVP_VREG_W'(elem_reg);
       request.elem_group = NVP_GROUP_W'(elem_group);
-      request.elem_lane = NVP_LANE_W'(entry.addr[LaneW-1:0]);
+      request.elem_lane = entry.addr[NVP_LANE_W-1:0];
     end
 
     assign rdreq_o[f] = request;
@@ -326,9 +327,9 @@ module nvp_issue
       started_d[disp_slot] = 1'b0;
       done_d[disp_slot] = !disp_work;
       may_trap_d[disp_slot] = disp_may_trap;
-      start_lane_d[disp_slot] = disp_i.resume.resumed ? disp_i.resume.elem[LaneW-1:0] : '0;
+      start_lane_d[disp_slot] = disp_i.resume.resumed ? disp_i.resume.elem[NVP_LANE_W-1:0] : '0;
       elem_en_d[disp_slot] = disp_i.uop.rd_elem;
-      elem_group_d[disp_slot] = group_t'(disp_elem >> LaneW);
+      elem_group_d[disp_slot] = group_t'(disp_i.addr[NVP_ELEM_W-1:NVP_LANE_W]);
     end
   end
 
