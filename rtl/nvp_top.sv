@@ -145,6 +145,10 @@ module nvp_top
   logic                                                                       resume_scalar_valid;
   logic            [                31:0]                                     resume_scalar;
   logic                                                                       abort;
+  logic                                                                       drain;
+  logic                                                                       restart;
+  logic                                                                       disp_freeze;
+  logic                                                                       issue_restart;
   logic                                                                       cmd_hold;
   logic            [      NVP_WINDOW-1:0][    NVP_GROUP_W:0]                  issue_next;
   logic            [         NVP_FUS-1:0]                                     rd_started;
@@ -215,6 +219,11 @@ module nvp_top
   assign arith_busy = mac_busy || fma_busy || rot_busy || perm_busy;
   assign busy = loop_busy || issue_busy || arith_busy || lsu_busy || trap_busy;
   assign quiescent = lsu_quiet && !arith_busy && !issue_busy;
+
+  // Dispatch also waits out the drain after an abort, which ends in a restart
+  // of nvp_issue
+  assign disp_freeze = freeze || drain;
+  assign issue_restart = resume || restart;
   assign flags_set = {sat_set || rot_sat_set || perm_sat_set, fma_flags_set};
 
   // GETA and RET results come from nvp_loop at their commit, VMVS values from
@@ -305,7 +314,7 @@ module nvp_top
       .disp_ready_i         (disp_ready),
       .commit_i             (commit),
       .squash_i             (squash),
-      .freeze_i             (freeze),
+      .freeze_i             (disp_freeze),
       .resume_i             (resume),
       .resume_ctx_i         (resume_ctx),
       .resume_scalar_valid_i(resume_scalar_valid),
@@ -339,10 +348,10 @@ module nvp_top
       .done_i      (done),
       .commit_i    (commit),
       .lsu_quiet_i (lsu_quiet),
-      .freeze_i    (freeze),
+      .freeze_i    (disp_freeze),
       .hold_i      (hold),
       .squash_i    (squash),
-      .resume_i    (resume),
+      .resume_i    (issue_restart),
       .rd_started_i(rd_started),
       .lsu_space_i (lsu_space),
       .next_o      (issue_next),
@@ -526,6 +535,8 @@ module nvp_top
       .resume_scalar_valid_o(resume_scalar_valid),
       .resume_scalar_o      (resume_scalar),
       .abort_o              (abort),
+      .drain_o              (drain),
+      .restart_o            (restart),
       .cmd_hold_o           (cmd_hold),
       .quiescent_i          (quiescent),
       .irq_req_i            (irq_req_i),

@@ -36,6 +36,8 @@ module nvp_trap
     output logic               resume_scalar_valid_o,
     output logic        [31:0] resume_scalar_o,
     output logic               abort_o,
+    output logic               drain_o,
+    output logic               restart_o,
     output logic               cmd_hold_o,
 
     // host control
@@ -107,6 +109,8 @@ module nvp_trap
       .resume_scalar_valid_o(resume_scalar_valid_o),
       .resume_scalar_o      (resume_scalar_o),
       .abort_o              (abort_o),
+      .drain_o              (drain_o),
+      .restart_o            (restart_o),
       .cmd_hold_o           (cmd_hold_o),
       .trapped_o            (trapped_o),
       .halted_o             (halted_o),

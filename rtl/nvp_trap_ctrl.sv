@@ -4,6 +4,8 @@
 // instruction has committed and no read request is half granted we squash
 // from the trap point on and write the trap record. Resume waits for the
 // quiescent unit and hands the saved element, taken flags and operand to fetch.
+// After an abort dispatch waits for the quiescent unit as well, and nvp_issue
+// then starts afresh as at a resume.
 `include "nvp_assert.svh"
 
 module nvp_trap_ctrl
@@ -53,6 +55,8 @@ module nvp_trap_ctrl
     output logic               resume_scalar_valid_o,
     output logic        [31:0] resume_scalar_o,
     output logic               abort_o,
+    output logic               drain_o,
+    output logic               restart_o,
     output logic               cmd_hold_o,
 
     // status and record
@@ -274,11 +278,18 @@ module nvp_trap_ctrl
   assign squash = (state_q == StateEntry) && found_q && (head_i == point_tag_q) && !any_started;
   assign keep   = ~({NVP_LANES{1'b1}} << point_elem_q[NVP_LANE_W-1:0]);
 
+  // A point past the tail has nothing of its own to cut. After an abort the
+  // tail tag may still belong to the kept lanes of the aborted instruction,
+  // so we keep every group of that tag.
   always_comb begin
     squash_o.valid = squash;
     squash_o.tag   = point_tag_q;
     squash_o.group = point_elem_q[NVP_ELEM_W-1:NVP_LANE_W];
     squash_o.keep  = keep;
+    if (!point_in_window_q) begin
+      squash_o.group = '1;
+      squash_o.keep  = '1;
+    end
   end
 
   // Record of this entry. An abort written in the squash cycle still counts.
@@ -327,6 +338,8 @@ module nvp_trap_ctrl
 
   // State
   logic halted_q;
+  logic drain_q;
+  logic restart;
 
   always_comb begin
     state_d = state_q;
@@ -349,6 +362,7 @@ module nvp_trap_ctrl
       state_q <= StateRun;
       irq_q <= 1'b0;
       halted_q <= 1'b0;
+      drain_q <= 1'b0;
       request_cause_q <= NVP_CAUSE_NONE;
       abort_q <= 1'b0;
       found_q <= 1'b0;
@@ -389,6 +403,13 @@ module nvp_trap_ctrl
       end
       if (squash) halted_q <= stop_halted;
 
+      // drain after an abort
+      if (state_q == StateAbort) begin
+        drain_q <= 1'b1;
+      end else if (restart || resume_o) begin
+        drain_q <= 1'b0;
+      end
+
       // resume
       if (state_q == StateStopped && resume_req_i) begin
         resume_pending_q <= 1'b1;
@@ -421,6 +442,15 @@ module nvp_trap_ctrl
   assign hold_o = (state_q == StateEntry) && found_q;
   assign resume_o = (state_q == StateStopped) && (state_d == StateRun);
   assign abort_o = state_q == StateAbort;
+
+  // Older work and the kept lanes of the aborted instruction may still be
+  // landing after an abort, and the ready bits of squashed groups are still
+  // clear. Dispatch waits until the unit is quiescent, so that no new tag
+  // meets those lanes, and then nvp_issue empties its queues and sets every
+  // ready bit.
+  assign restart = drain_q && quiescent_i && state_q == StateRun;
+  assign drain_o = drain_q;
+  assign restart_o = restart;
   assign cmd_hold_o = abort_req_i || (state_q == StateEntry && abort_q) || abort_o;
 
   always_comb begin
@@ -459,6 +489,8 @@ module nvp_trap_ctrl
   `NVP_ASSERT(EntryBounded, state_q == StateEntry |-> entry_cycles_q < 6'(EntryLimit - 1))
   `NVP_ASSERT(SquashOncePerEntry, squash |=> !squash_o.valid)
   `NVP_ASSERT(NoDispatchWhileFrozen, freeze_o |-> !dispatched_i.valid)
+  `NVP_ASSERT(NoDispatchWhileDraining, drain_o |-> !dispatched_i.valid)
+  `NVP_ASSERT(RestartWhenEmpty, restart_o |-> head_i == tail_i)
   `NVP_ASSERT(PointNotOlderThanHead, squash |-> head_i == point_tag_q)
   `NVP_ASSERT(ResumeWhenQuiet, resume_o |-> quiescent_i)
   `NVP_ASSERT_KNOWN(StateKnown, {state_q, squash_o.valid, freeze_o, resume_o, abort_o})
@@ -467,5 +499,7 @@ module nvp_trap_ctrl
              squash && request_cause_q != NVP_CAUSE_NONE && point_cause_q == NVP_CAUSE_PROT)
   `NVP_COVER(TrapAtResumedElement, squash && same_elem)
   `NVP_COVER(ResumeWaits, state_q == StateStopped && resume_pending_q && !quiescent_i)
+  `NVP_COVER(DrainWaits, drain_q && !quiescent_i)
+  `NVP_COVER(EntryWhileDraining, drain_q && squash)
 
 endmodule

@@ -79,6 +79,8 @@ module nvp_formal_top
   nvp_squash_t squash;
   logic resume;
   nvp_resume_t resume_ctx;
+  logic drain;
+  logic restart;
   logic [NVP_WINDOW-1:0][NVP_GROUP_W:0] issue_next;
   logic issue_busy;
   nvp_clear_t [NVP_CPORTS-1:0] clear;
@@ -183,10 +185,10 @@ module nvp_formal_top
       .done_i      (done),
       .commit_i    (commit),
       .lsu_quiet_i (lsu_quiet),
-      .freeze_i    (freeze),
+      .freeze_i    (freeze || drain),
       .hold_i      (hold),
       .squash_i    (squash),
-      .resume_i    (resume),
+      .resume_i    (resume || restart),
       .rd_started_i(rd_started),
       .lsu_space_i (lsu_space_i),
       .next_o      (issue_next),
@@ -254,6 +256,8 @@ module nvp_formal_top
       .resume_scalar_valid_o(),
       .resume_scalar_o      (),
       .abort_o              (),
+      .drain_o              (drain),
+      .restart_o            (restart),
       .cmd_hold_o           (),
       .irq_req_i            (irq_req_i),
       .halt_req_i           (halt_req_i),

@@ -109,6 +109,7 @@ module tb_formal;
   int unsigned writes;
   int unsigned squashes;
   int unsigned resumes;
+  int unsigned restarts;
   int unsigned faults;
   int unsigned dones;
 
@@ -118,6 +119,7 @@ module tb_formal;
     writes = 0;
     squashes = 0;
     resumes = 0;
+    restarts = 0;
     faults = 0;
     dones = 0;
   end
@@ -129,6 +131,7 @@ module tb_formal;
       writes += $countones(u_top.write_fire);
       squashes += int'(u_top.squash.valid);
       resumes += int'(u_top.resume);
+      restarts += int'(u_top.restart);
       dones += $countones(
           {
             u_top.done[5].valid,
@@ -158,10 +161,10 @@ module tb_formal;
   initial begin
     repeat (Cycles) @(posedge clk);
     $display(
-        "dispatches %0d, reads %0d, writes %0d, dones %0d, faults %0d, squashes %0d, resumes %0d",
-        dispatches, reads, writes, dones, faults, squashes, resumes);
+        "dispatches %0d, reads %0d, writes %0d, dones %0d, faults %0d, squashes %0d, resumes %0d, restarts after an abort %0d",
+        dispatches, reads, writes, dones, faults, squashes, resumes, restarts);
     if (dispatches < 1000 || reads < 1000 || writes < 1000 || dones < 1000 || faults < 10 ||
-        squashes < 10 || resumes < 10) begin
+        squashes < 10 || resumes < 10 || restarts < 10) begin
       $display("TEST FAILED: traffic missing");
     end else begin
       $display("TEST PASSED");

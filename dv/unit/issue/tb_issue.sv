@@ -184,6 +184,8 @@ module tb_issue;
     .resume_scalar_valid_o(trap_scalar_valid),
     .resume_scalar_o(trap_resume_scalar),
     .abort_o       (trap_abort),
+    .drain_o       (),
+    .restart_o     (),
     .cmd_hold_o    (trap_cmd_hold),
     .quiescent_i   (1'b0),
     .irq_req_i     (1'b0),

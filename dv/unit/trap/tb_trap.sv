@@ -88,6 +88,8 @@ module tb_trap;
   logic resume_scalar_valid;
   logic [31:0] resume_scalar;
   logic abort;
+  logic dispatch_drain;
+  logic restart;
   logic cmd_hold;
   logic irq_req;
   logic halt_req;
@@ -140,6 +142,8 @@ module tb_trap;
       .resume_scalar_valid_o(resume_scalar_valid),
       .resume_scalar_o      (resume_scalar),
       .abort_o              (abort),
+      .drain_o              (dispatch_drain),
+      .restart_o            (restart),
       .cmd_hold_o           (cmd_hold),
       .irq_req_i            (irq_req),
       .halt_req_i           (halt_req),
@@ -229,6 +233,15 @@ module tb_trap;
   nvp_cause_e request_cause;
   bit abort_seen;
   bit resume_written;
+  // dispatch waits for quiescent after an abort
+  bit model_drain;
+  bit quiet_due_valid;
+  int unsigned quiet_due;
+  int unsigned restarts;
+  int unsigned drain_entries;
+  bit run_at_check;
+  bit quiet_at_edge;
+  bit restart_at_edge;
   // record
   nvp_cause_e rec_cause;
   int rec_elem;
@@ -459,10 +472,11 @@ module tb_trap;
 
     expect_point(tag, elem, cause, detail, in_window);
     if (squash.tag !== tag) fail($sformatf("squash tag %0d, expected %0d", squash.tag, tag));
-    if (int'(squash.group) != elem / 8) begin
+    // a point past the tail keeps every group of its tag
+    if (int'(squash.group) != (in_window ? elem / 8 : NVP_GROUPS - 1)) begin
       fail($sformatf("squash group %0d, expected element %0d", squash.group, elem));
     end
-    keep = ~(8'hFF << (elem % 8));
+    keep = in_window ? ~(8'hFF << (elem % 8)) : 8'hFF;
     if (squash.keep !== keep) fail($sformatf("keep %b, expected %b", squash.keep, keep));
     if (cycle - detect_cycle > EntryLimit - 1) fail($sformatf("entry took %0d cycles", cycle -
                                                               detect_cycle + 1));
@@ -541,14 +555,30 @@ module tb_trap;
     int unsigned issue_at;
     @(negedge clk);
     cycle++;
+    if (restart_at_edge !== (model_drain && quiet_at_edge && run_at_check)) begin
+      fail($sformatf("restart_o %b at the last edge", restart_at_edge));
+    end
+    if (restart_at_edge) begin
+      model_drain = 1'b0;
+      restarts++;
+    end
     dispatched = '0;
     disp_resume = '0;
     clear = '0;
     elem_read = '0;
     req_started = '0;
 
+    if (quiet_due_valid && cycle >= quiet_due) begin
+      quiescent = 1'b1;
+      quiet_due_valid = 1'b0;
+    end
+
     // outputs that follow from the state alone
     #1;
+
+    // drain after an abort, and the restart at quiescent
+    if (dispatch_drain !== model_drain) fail($sformatf("drain_o %b", dispatch_drain));
+    run_at_check = model_state == ModelRun;
 
     // detection
     if (model_state == ModelStopped && abort_req) begin
@@ -648,7 +678,8 @@ module tb_trap;
     end
 
     // dispatch
-    if (!freeze && window.size() < Slots && (refetch.size() != 0 || chance(dispatch_pct))) begin
+    if (!freeze && !dispatch_drain && window.size() < Slots &&
+        (refetch.size() != 0 || chance(dispatch_pct))) begin
       inst_t inst;
       inst = '{default: 0, fault_cause: NVP_CAUSE_NONE, fault_detail: NVP_FAULT_NONE};
       inst.prog = (refetch.size() != 0) ? refetch.pop_front() : random_program();
@@ -688,6 +719,7 @@ module tb_trap;
     if (squash.valid) begin
       if (model_state != ModelEntry) fail("squash outside an entry");
       check_squash();
+      if (model_drain) drain_entries++;
       model_state = abort_seen ? ModelAbort : ModelStopped;
       resume_written = 1'b0;
       quiescent = 1'b0;
@@ -719,6 +751,7 @@ module tb_trap;
       res_disp = 1'b0;
       res_elem = rec_elem;
       resumed_count++;
+      model_drain = 1'b0;
     end
     if (abort) begin
       if (model_state != ModelAbort) fail("abort pulse out of turn");
@@ -726,9 +759,20 @@ module tb_trap;
       ctx_pending = 1'b0;
       res_live = 1'b0;
       model_state = ModelRun;
+      model_drain = 1'b1;
+      if (!quiescent) begin
+        quiet_due_valid = 1'b1;
+        quiet_due = cycle + $urandom_range(1, 12);
+      end
     end
     window_busy = window.size() != 0;
   endtask
+
+  // Quiescent and the restart as the controller saw them at the edge
+  always @(posedge clk) begin
+    quiet_at_edge <= quiescent;
+    restart_at_edge <= restart;
+  end
 
   // The controller samples the interrupt at every edge
   bit irq_sampled_q;
@@ -810,6 +854,9 @@ module tb_trap;
     res_disp = 1'b0;
     elem_due_valid = 1'b0;
     model_state = ModelRun;
+    model_drain = 1'b0;
+    quiet_due_valid = 1'b0;
+    run_at_check = 1'b0;
     rec_cause = NVP_CAUSE_NONE;
     rec_elem = 0;
     rec_watch = 1'b0;
@@ -1006,6 +1053,9 @@ module tb_trap;
     res_disp = 1'b0;
     elem_due_valid = 1'b0;
     model_state = ModelRun;
+    model_drain = 1'b0;
+    quiet_due_valid = 1'b0;
+    run_at_check = 1'b0;
     rec_cause = NVP_CAUSE_NONE;
     rec_elem = 0;
     rec_watch = 1'b0;
@@ -1069,8 +1119,10 @@ module tb_trap;
              taken[3], taken[4], taken[5], taken[6]);
     $display("kept flags %0d, same instruction again %0d, fault over request %0d, resumes %0d",
              kept_flags, retrap_same, fault_wins, resumed_count);
+    $display("restarts after an abort %0d, entries while draining %0d", restarts, drain_entries);
     if (taken[1] == 0 || taken[2] == 0 || taken[3] == 0 || taken[4] == 0 || taken[5] == 0 ||
-        taken[6] == 0 || kept_flags == 0 || retrap_same == 0 || fault_wins == 0) begin
+        taken[6] == 0 || kept_flags == 0 || retrap_same == 0 || fault_wins == 0 ||
+        restarts == 0 || drain_entries == 0) begin
       fail("a case was never reached");
     end
     if (errors == 0) $display("TEST PASSED");
