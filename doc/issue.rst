@@ -110,9 +110,18 @@ reads must go ahead while the unit is trapped, or STATUS.QUIESCENT would never
 rise. A squash cuts the window back
 to the trapping instruction, and squashed slots left in the unit queues are
 popped without a request. ``resume_i`` empties the window and every unit queue
-and sets every ready bit. A resumed instruction starts at the group of its
-resume element with the lanes below it masked. Tags continue from the last one
-dispatched.
+and sets every ready bit. nvp_top also drives it with nvp_trap's
+``restart_o``, which ends the drain after an abort once the unit is quiescent
+(see the trap document, "Abort"). Until then ``freeze_i`` is held high, so no
+squashed slot or tag is taken again while its old work is still around. A
+resumed instruction starts at the group of its resume element with the lanes
+below it masked. Tags continue from the last one dispatched.
+
+Element numbers always have eight lanes to a group, as in the specification,
+nvp_loop and nvp_trap, even when the ``Lanes`` parameter is smaller (the
+formal harness runs nvp_issue at two lanes). An element operand at ADDR 9 is
+group 1, lane 1, and a resume at element 9 starts at group 1 with lane 0
+masked.
 
 Assertions
 ----------

@@ -78,8 +78,9 @@ reset_mid_fir
 reset_first         A transfer on each port in the first cycle after reset
 unit-trap           nvp_trap with the APB registers against a model of the trap
                     rules: cause priority, the interrupt rule, taken flags, the
-                    saved operand, halt, abort, resume waiting for QUIESCENT,
-                    the entry bound, reset during an entry and a resume
+                    saved operand, halt, abort and the drain after it, resume
+                    waiting for QUIESCENT, the entry bound, reset during an
+                    entry and a resume
 unit-trap_top       nvp_top: a protection fault and resume, an interrupt and a
                     halt in a loop, a fault in the last pass of a loop, an
                     interrupt behind slow stores and an abort, against
@@ -393,6 +394,11 @@ trap_fp_full_horizon    VL 8 and a loop of 200 passes over four independent
 trap_abort              ABORT at three cycles of a running program and at the
                         first and fourth trap, each followed by a program that
                         must run normally from the committed An and MODE
+trap_abort_queues       ABORT at 16 cycles of a program in which a slow strided
+                        load is the horizon, an older VFADD waits in the FMA
+                        queue with a younger one behind it and a younger VADD
+                        has issued groups of v7. The program after the abort
+                        takes the same window slots and reads and writes v7
 trap_reset              Reset one to twelve cycles after an interrupt request
                         and one to eight cycles after a RESUME write, an APB
                         read of TRAP_CAUSE in the first cycle after reset, the
@@ -689,53 +695,46 @@ pdr      DispatchTag                        abc pdr         proved
 read     ReadAfterWrite, WriteInOrder       abc bmc3, 8     no failure
 write    every other property but the two   abc bmc3, 10    no failure
          of lanes
-lanes    ElementGroup, NoGroupSkipped       abc bmc3, 8     fails (ElementGroup
-                                                            at step 3)
-abort    IssueOwnGroup, DispatchFreeRecord  abc bmc3, 10    fails (IssueOwnGroup
-         with ABORT requests                                at step 9)
+lanes    ElementGroup, NoGroupSkipped       abc bmc3, 8     no failure
+abort    IssueOwnGroup, DispatchFreeRecord  abc bmc3, 10    no failure
+         with ABORT requests
 ======== ================================== =============== =====================
 
-The tasks read, write and lanes tie ABORT requests off, so that they look past
-the ABORT faults below. ``formal-sim`` runs the same harness in Verilator for
-200,000 cycles of random choices, with every property above and the design's
-own assertions, and goes on past a failed assertion so that it lists all of
-them. During a trap entry every unit moves at once, because ``EntryBounded``
-in nvp_trap_ctrl relies on units that clear promptly. The run also fails when
-dispatches, reads, writes, done reports, faults, squashes or resumes are too
-few. It fails on this tree for the reasons below.
+The tasks read, write and lanes tie ABORT requests off, so that they look at
+the paths without the drain that follows an abort. ``formal-sim`` runs the
+same harness in Verilator for 200,000 cycles of random choices, with every
+property above and the design's own assertions, and goes on past a failed
+assertion so that it lists all of them. During a trap entry every unit moves
+at once, because ``EntryBounded`` in nvp_trap_ctrl relies on units that clear
+promptly. The run also fails when dispatches, reads, writes, done reports,
+faults, squashes, resumes or restarts after an abort are too few (fewer than
+1000 of the first four, fewer than 10 of the others).
 
-The failures are left in. They come from design faults, and the failing
-checks are listed in ``dv/known_failures.txt``:
+The harness found three design faults, which are fixed on this tree:
 
-- nvp_issue takes element numbers apart with its ``Lanes`` parameter, where
+- nvp_issue took element numbers apart with its ``Lanes`` parameter, where
   the specification, nvp_loop and nvp_trap put eight lanes in a group. At two
-  lanes an element operand at ADDR 8 (group 1, lane 0) is read from group 0,
-  and an instruction resumed at element 9 starts at group 4 in nvp_issue
-  while nvp_trap_commit waits for group 1, which then never issues. The
-  horizon stays put and the next trap entry never ends (``ElementGroup`` in
-  lanes, ``NoGroupSkipped`` and ``EntryBounded`` in ``formal-sim``). The
-  record of such an instruction keeps waiting for the skipped group, so
-  ``ReadAfterWrite`` and ``DispatchFreeRecord`` fire after it in
-  ``formal-sim`` as well. The shipped build has eight lanes and is not
-  affected.
-- An ABORT squashes instructions whose slots may still wait in a unit queue
-  of nvp_issue behind an older instruction. A resume flushes those queues,
-  but an abort returns to running without one. A new instruction that takes
-  the same slot is then offered by the stale entry as well, so its groups
-  issue twice or on the wrong unit (``IssueOwnGroup`` in abort at step 9: two FMA instructions are
-  dispatched, an ABORT during an interrupt entry squashes the second while
-  the first still issues, and the FMA queue then offers a group of the
-  control instruction dispatched next into the freed slot). With the element
-  numbers of nvp_issue corrected in a scratch copy, ``formal-sim`` with
-  frequent aborts reports ``ReadTagsDistinct`` in nvp_vrf and
-  ``IssueOwnGroup`` for the same fault.
-- An ABORT also leaves clear the ready bits of squashed groups that had
-  issued, since only a resume sets every ready bit again. A later instruction
-  that reads or writes such a group waits forever. No property states
-  progress, so this shows only as a hang: with the element numbers corrected
-  in the scratch copy, ``formal-sim`` stops dispatching after an abort with a
-  full window, empty units and the group 1 ready bits of all four registers
-  clear, and fails its traffic counts.
+  lanes an element operand at ADDR 8 was read from group 0, and a resume
+  above group 0 started at the wrong group and left the horizon stuck
+  (``ElementGroup`` in lanes, ``NoGroupSkipped`` and ``EntryBounded`` in
+  ``formal-sim``). The shipped build has eight lanes and was not affected.
+- An ABORT returned to running without a resume, so squashed slots could
+  still wait in a unit queue of nvp_issue behind an older instruction, and a
+  new instruction that took such a slot was offered twice or on the wrong
+  unit (``IssueOwnGroup`` in abort, ``ReadTagsDistinct`` in nvp_vrf).
+- The same ABORT left clear the ready bits of squashed groups that had
+  issued, and a later instruction that used such a group waited forever
+  (a hang in ``formal-sim``).
+
+After an abort nvp_trap now holds dispatch until the unit is quiescent and
+then restarts nvp_issue as a resume does (trap document, "Abort"). This also
+keeps a new instruction from taking the aborted instruction's tag while its
+kept lanes are still landing. The top-level case ``trap_abort_queues`` is the
+regression in the eight-lane build. Before the fix its second program hung in
+6 of its 16 runs on the clear v7 ready bits. Its first program, which takes
+the squashed slots again, passed before the fix as well, because the older
+VFADD had left the FMA queue by the time the slot was reused, so the queue
+fault is shown only by the abort task and ``formal-sim``.
 
 An inductive proof of the bounded properties needs invariants that tie every
 collector entry and every unit group to its record. They have not been

@@ -137,6 +137,25 @@ clears the committed loop state and forgets the resumed instruction.
 ``cmd_hold_o`` keeps ``cmd_ready_o`` low from the request until then. An
 ABORT while stopped goes to Abort directly.
 
+Unlike a resume, an abort does not wait for QUIESCENT, so we go back to Run
+while older work and the kept lanes of T may still be landing. Three things
+would go wrong if dispatch went on at once. The squash leaves the destination
+ready bits of squashed groups that had issued clear, and only a resume sets
+them again. Squashed slots may still wait in a unit queue of nvp_issue behind
+an older instruction, and a new instruction in such a slot would be offered a
+second time. The next dispatch also takes T's tag again, so a done report or
+a second squash meant for T's kept lanes would hit the new instruction.
+
+So the Abort cycle sets ``drain_o``, which nvp_top adds to the freeze of
+nvp_loop and nvp_issue. Commands are accepted again as usual, but nothing is
+dispatched. In the first Run cycle with ``quiescent_i`` high we raise
+``restart_o`` for one cycle and clear ``drain_o``. nvp_top feeds
+``restart_o`` to nvp_issue's ``resume_i``, so the empty window starts afresh,
+with every unit queue emptied and every ready bit set. A resume also ends the
+drain. Entry can start during the drain like from any Run cycle. Its trap
+point is then the window tail, which is T's tag, so a squash at a point past
+the tail carries group 7 and all lanes kept, and T's kept lanes survive it.
+
 A worked example
 ----------------
 
@@ -179,7 +198,10 @@ issues their groups in order and clears them a few cycles later, raises
 interrupts, halts and aborts at random, and resumes after a random wait for
 QUIESCENT. A model written from the specification picks the trap point at
 every squash, and the testbench checks the squash fields, the record, the
-taken flags, the saved operand, the status bits and the entry bound. Directed
+taken flags, the saved operand, the status bits and the entry bound. After
+an abort it raises QUIESCENT 1 to 12 cycles later and checks ``drain_o``
+every cycle and ``restart_o`` at every edge. The run fails unless it sees a
+restart and an entry during a drain. Directed
 cases cover a fault winning over an interrupt, the watchpoint after a fixed
 protection fault trapping once through an interrupt at the same element, a
 halt and an interrupt together, HALT while trapped, irq held high at resume, a

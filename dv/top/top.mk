@@ -25,7 +25,7 @@ TOP_TESTS := fir biquad \
   trap_2_2 trap_2_3 trap_mixed_1 trap_mixed_2 trap_fp_overflow_group trap_fp_full_horizon \
   trap_chained_reduction trap_chained_reduction_watch trap_chained_reduction_random \
   trap_chained_reduction_binary32 trap_chained_reduction_loops trap_chained_reduction_vmvs \
-  trap_vmvs_interrupt trap_abort trap_reset \
+  trap_vmvs_interrupt trap_abort trap_abort_queues trap_reset \
   axi_random_1 axi_random_2 axi_random_3 axi_rates axi_attributes axi_errors axi_reset \
   fir_axi biquad_axi
 

@@ -986,6 +986,79 @@ bool trap_abort(TopBench& bench, const Options& options) {
   return passed && bench.failures() == 0;
 }
 
+// ABORT while a slow strided load is the horizon. Two strided loads to one bank go first, and a
+// VFADD of the second waits in the FMA queue with a younger VFADD behind it. A younger VADD has
+// issued the groups the horizon load has issued, so its destination groups of v7 are clear when
+// the squash drops them. The programs after the abort take those window slots again, and the
+// second one also reads and writes v7.
+Program abort_queues_before() {
+  Program p;
+  p.name = "abort_queues";
+  fill(p, 0x6000, 0x400, 91);
+  set_register(p, 1, 92);
+  set_register(p, 7, 93);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0x6000));
+  c.push_back(seta(2, 0x6004));
+  c.push_back(vld(3, 1, kStrided, false, false, 0, 64));
+  c.push_back(vld(5, 1, kStrided, false, false, 0, 64));
+  c.push_back(vfp(kVfadd, 9, 5, 5, 0));
+  c.push_back(vld(4, 2, kStrided, false, false, 0, 64));
+  c.push_back(valu(kVadd, 7, 1, 1, kSrcVector));
+  c.push_back(vfp(kVfadd, 10, 1, 1, 0));
+  c.push_back(vst(9, 1));
+  return p;
+}
+
+Program abort_queues_slots() {
+  Program p;
+  p.name = "abort_queues_slots";
+  auto& c = p.commands;
+  c.push_back(valu(kVadd, 11, 1, 1, kSrcVector));
+  c.push_back(valu(kVadd, 13, 1, 1, kSrcVector));
+  c.push_back(valu(kVadd, 14, 1, 11, kSrcVector));
+  c.push_back(vfp(kVfadd, 12, 1, 1, 0));
+  c.push_back(seta(5, 0x7000));
+  c.push_back(vst(14, 5, kUnitStride, false, true, 256));
+  c.push_back(vst(12, 5));
+  c.push_back(ret(0x5A));
+  return p;
+}
+
+Program abort_queues_ready() {
+  Program p;
+  p.name = "abort_queues_ready";
+  auto& c = p.commands;
+  c.push_back(valu(kVadd, 11, 1, 1, kSrcVector));
+  c.push_back(valu(kVadd, 7, 7, 1, kSrcVector));
+  c.push_back(seta(5, 0x7000));
+  c.push_back(vfp(kVfadd, 12, 1, 1, 0));
+  c.push_back(vst(7, 5, kUnitStride, false, true, 256));
+  c.push_back(vst(11, 5, kUnitStride, false, true, 256));
+  c.push_back(vst(12, 5));
+  c.push_back(ret(0x5A));
+  return p;
+}
+
+bool trap_abort_queues(TopBench& bench, const Options& options) {
+  bool passed = true;
+  for (bool ready : {false, true}) {
+    for (uint64_t at = 10; at <= 190; at += 12) {
+      HostPlan plan;
+      plan.abort_at_cycle = at;
+      start(bench);
+      bench.load(abort_queues_before(), Traffic{}, false, plan);
+      passed = bench.run(kCycleBound) && passed;
+      if (!bench.aborted()) bench.fail("no abort at cycle " + std::to_string(at));
+      bench.append(ready ? abort_queues_ready() : abort_queues_slots());
+      passed = bench.run(kCycleBound) && passed;
+    }
+  }
+  bench.report_traps(options.results);
+  return passed && bench.failures() == 0;
+}
+
 // Reset while an interrupt entry runs and right after a RESUME, then an APB access in the first
 // cycle after reset and the whole program again
 bool trap_reset(TopBench& bench, const Options& options) {
@@ -1150,5 +1223,6 @@ void add_trap_cases(std::map<std::string, Case>& all) {
     return run_counted_steps(bench, options, steps, FaultCounts{4, 0, 0});
   };
   all["trap_abort"] = trap_abort;
+  all["trap_abort_queues"] = trap_abort_queues;
   all["trap_reset"] = trap_reset;
 }

@@ -168,17 +168,18 @@ built yet, or a weakness that is known.
   uncertainty (0.3 ns setup, 0.1 ns hold) are working assumptions, not figures
   of the specification.
 - Coverage has not been run.
-- `make formal` fails on two design faults, both listed in
-  `dv/known_failures.txt`. At two lanes nvp_issue takes element numbers apart
-  with its own lane count instead of eight lanes to a group, so an element
-  operand above group 0 is read from the wrong group and a resume above group
-  0 hangs (task lanes and formal-sim). After an ABORT, squashed slots that
-  still wait in a unit queue of nvp_issue are not flushed, and a new
-  instruction that takes such a slot issues its groups twice or on the wrong
-  unit (task abort and formal-sim). The ABORT also leaves clear the ready
-  bits of squashed groups that had issued, so a later instruction that uses
-  such a group hangs (formal-sim). The shipped eight-lane build has the two
-  ABORT faults but not the lane fault.
+- The three faults that `make formal` found are fixed, and it passes. At two
+  lanes nvp_issue took element numbers apart with its own lane count, so an
+  element operand above group 0 was read from the wrong group and a resume
+  above group 0 hung. After an ABORT, squashed slots could still wait in a
+  unit queue of nvp_issue and be offered again for a new instruction, and the
+  ready bits of squashed groups that had issued stayed clear. Dispatch now
+  waits after an ABORT until STATUS.QUIESCENT, and nvp_issue then starts
+  afresh as at a resume, which costs the first command after an ABORT the
+  time older stores take to land. The ABORT faults also affected the shipped
+  build. The top-level case `trap_abort_queues` shows the ready-bit fault
+  there (it hung before the fix), but its run that reuses squashed slots
+  passed before the fix too, so the queue fault is shown only by `make formal`.
 - The formal checks of `make formal` are bounded at depth 8 or 10, except the
   tag order, which is proved for every depth. The inductive invariants that
   tie the collectors and units to the harness records are not written (see
