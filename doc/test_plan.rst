@@ -744,5 +744,4 @@ at all: operand and result data, write-after-read order, progress (a hang
 shows only through ``EntryBounded`` and the traffic counts of
 ``formal-sim``), the real functional units, reset after the first cycle, and
 the third invariant of the requirements (loop and address state at commit).
-``make formal`` took 156 s on this machine, and about 230 s while other jobs
-ran beside it.
+``make formal`` took 99 s on this tree while other jobs ran beside it.
