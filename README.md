@@ -133,7 +133,7 @@ read_slang, eqy) are taken from the machine. `make synth` needs the OpenROAD flo
 | AXI4 reset in mid-burst | 10 resets, no ready or valid during reset, AW and AR taken in the first cycle after each | as the specification states | `make test` (top-level case axi_reset) |
 | AXI4 burst rates at the top level | one beat per cycle from the fifth beat on for every size and burst type alone; a read and a write of 256 beats together move beats 8 to 255 in 251 cycles each | one beat per cycle alone, at least one every two cycles together | `make test` (top-level case axi_rates) |
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,506 elements, no mismatch | bit-exact | `make test` (unit-fma) |
-| Unit, top-level, model and accuracy tests | 116 passed, 0 failed, 2 known failures (`trap_vmvs_interrupt`, `trap_chained_reduction_vmvs`) | all pass | `make test` |
+| Unit, top-level, model and accuracy tests | 128 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 drawn over all units) | 28 killed, M24 proved equivalent by eqy, M05 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Cells after synthesis for IHP SG13G2 | 683,165 standard cells and 67 SRAM macros, before the binary32, rotator, permute, trap and AXI logic were added | none | `make synth` |
 | Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +0.88 ns on the same earlier build, after gain buffering and with no wires | 0 ns or more | `make synth` |
