@@ -133,7 +133,7 @@ read_slang, eqy) are taken from the machine. `make synth` needs the OpenROAD flo
 | AXI4 reset in mid-burst | 10 resets, no ready or valid during reset, AW and AR taken in the first cycle after each | as the specification states | `make test` (top-level case axi_reset) |
 | AXI4 burst rates at the top level | one beat per cycle from the fifth beat on for every size and burst type alone; a read and a write of 256 beats together move beats 8 to 255 in 251 cycles each | one beat per cycle alone, at least one every two cycles together | `make test` (top-level case axi_rates) |
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,506 elements, no mismatch | bit-exact | `make test` (unit-fma) |
-| Unit, top-level, model and accuracy tests | 116 passed, 0 failed, 2 known failures (`trap_vmvs_interrupt`, `trap_chained_reduction_vmvs`) | all pass | `make test` |
+| Unit, top-level, model and accuracy tests | 128 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 drawn over all units) | 28 killed, M24 proved equivalent by eqy, M05 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Cells after synthesis for IHP SG13G2 | 683,165 standard cells and 67 SRAM macros, before the binary32, rotator, permute, trap and AXI logic were added | none | `make synth` |
 | Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +0.88 ns on the same earlier build, after gain buffering and with no wires | 0 ns or more | `make synth` |
@@ -168,17 +168,18 @@ built yet, or a weakness that is known.
   uncertainty (0.3 ns setup, 0.1 ns hold) are working assumptions, not figures
   of the specification.
 - Coverage has not been run.
-- `make formal` fails on two design faults, both listed in
-  `dv/known_failures.txt`. At two lanes nvp_issue takes element numbers apart
-  with its own lane count instead of eight lanes to a group, so an element
-  operand above group 0 is read from the wrong group and a resume above group
-  0 hangs (task lanes and formal-sim). After an ABORT, squashed slots that
-  still wait in a unit queue of nvp_issue are not flushed, and a new
-  instruction that takes such a slot issues its groups twice or on the wrong
-  unit (task abort and formal-sim). The ABORT also leaves clear the ready
-  bits of squashed groups that had issued, so a later instruction that uses
-  such a group hangs (formal-sim). The shipped eight-lane build has the two
-  ABORT faults but not the lane fault.
+- The three faults that `make formal` found are fixed, and it passes. At two
+  lanes nvp_issue took element numbers apart with its own lane count, so an
+  element operand above group 0 was read from the wrong group and a resume
+  above group 0 hung. After an ABORT, squashed slots could still wait in a
+  unit queue of nvp_issue and be offered again for a new instruction, and the
+  ready bits of squashed groups that had issued stayed clear. Dispatch now
+  waits after an ABORT until STATUS.QUIESCENT, and nvp_issue then starts
+  afresh as at a resume, which costs the first command after an ABORT the
+  time older stores take to land. The ABORT faults also affected the shipped
+  build. The top-level case `trap_abort_queues` shows the ready-bit fault
+  there (it hung before the fix), but its run that reuses squashed slots
+  passed before the fix too, so the queue fault is shown only by `make formal`.
 - The formal checks of `make formal` are bounded at depth 8 or 10, except the
   tag order, which is proved for every depth. The inductive invariants that
   tie the collectors and units to the harness records are not written (see
