@@ -66,10 +66,10 @@ make synth     # OpenROAD flow synthesis for IHP SG13G2 and slow-corner timing (
 ```
 
 `bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
-`build/venv`) and runs lint, elab, mutants and test. The full run took about
-15 minutes on eight cores. The EDA tools (Verilator 5.052, slang, Yosys with
-read_slang, eqy) are taken from the machine. `make synth` needs the OpenROAD flow in `$FLOW_HOME` and the PDK in
-`$PDK_ROOT`.
+`build/venv`) and runs lint, elab, mutants, formal and test. The EDA tools
+(Verilator 5.052, slang, Yosys with read_slang, eqy, SymbiYosys) are taken
+from the machine. `make synth` needs the OpenROAD flow in `$FLOW_HOME` and the
+PDK in `$PDK_ROOT`, and took about an hour.
 
 ## Features that work
 
