@@ -102,6 +102,7 @@ module nvp_issue
   logic disp_has_unit;
   logic [2:0] disp_port;
   logic disp_may_trap;
+  logic disp_vmvs;
   count_t disp_start;
   logic disp_work;
 
@@ -143,10 +144,11 @@ module nvp_issue
   assign disp_fire = disp_valid_i && disp_ready_o;
   // VMVS holds the horizon until nvp_perm has read its element, so that its
   // commit finds the value waiting.
+  assign disp_vmvs = disp_i.uop.unit == NVP_UNIT_PERM && disp_i.uop.func == NVP_PERM_VMVS;
   assign disp_may_trap = disp_i.uop.unit == NVP_UNIT_LSU ||
                          (disp_i.uop.unit == NVP_UNIT_FMA &&
                           (disp_i.mode.trap_ovf || disp_i.mode.trap_inv)) ||
-                         (disp_i.uop.unit == NVP_UNIT_PERM && disp_i.uop.func == NVP_PERM_VMVS);
+                         disp_vmvs;
 
   // Element numbers have eight lanes to a group whatever Lanes is, as in
   // nvp_loop and nvp_trap. A resumed instruction starts at the group of its
@@ -172,7 +174,7 @@ module nvp_issue
   assign dispatched_o.tag = tail_q;
   assign dispatched_o.groups = disp_i.groups;
   assign dispatched_o.may_trap = disp_may_trap;
-  assign dispatched_o.whole = disp_i.uop.unit == NVP_UNIT_PERM && disp_i.uop.func == NVP_PERM_VMVS;
+  assign dispatched_o.whole = disp_vmvs;
 
   // Ready bits
   nvp_issue_scoreboard #(
