@@ -66,7 +66,8 @@ make synth     # OpenROAD flow synthesis for IHP SG13G2 and slow-corner timing (
 ```
 
 `bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
-`build/venv`) and runs lint, elab, mutants, formal and test. The EDA tools
+`build/venv`) and runs lint, elab, mutants, formal and test, which took 24
+minutes on eight cores shared with other jobs. The EDA tools
 (Verilator 5.052, slang, Yosys with read_slang, eqy, SymbiYosys) are taken
 from the machine. `make synth` needs the OpenROAD flow in `$FLOW_HOME` and the
 PDK in `$PDK_ROOT`, and took about an hour.
@@ -135,8 +136,8 @@ PDK in `$PDK_ROOT`, and took about an hour.
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,506 elements, no mismatch | bit-exact | `make test` (unit-fma) |
 | Unit, top-level, model and accuracy tests | 128 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 drawn over all units) | 28 killed, M24 proved equivalent by eqy, M05 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
-| Cells after synthesis for IHP SG13G2 | 683,165 standard cells and 67 SRAM macros, before the binary32, rotator, permute, trap and AXI logic were added | none | `make synth` |
-| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +0.88 ns on the same earlier build, after gain buffering and with no wires | 0 ns or more | `make synth` |
+| Cells after synthesis for IHP SG13G2 (OpenROAD flow, ABC area mapping) | 1,867,638 standard cells and 67 SRAM macros: nvp_lsu 496,131, nvp_cordic 464,485, nvp_mac 253,673, nvp_perm 193,083, nvp_fma 139,653, nvp_issue 117,439, nvp_vrf 91,199, nvp_tcm 45,678, nvp_loop 33,758, nvp_cmdq 17,832, nvp_trap 10,918, nvp_count 3,728 | none | `make synth` |
+| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +2.56 ns, on the paths from the commit pointer in nvp_trap to the issued-group counts in nvp_issue, after gain buffering and with no wires | 0 ns or more | `make synth` |
 
 ## Known issues
 
@@ -152,34 +153,26 @@ built yet, or a weakness that is known.
 - The AXI4 slave takes a new burst's address only after the previous burst's
   response, so short bursts run below one beat per cycle. It accepts FIXED
   bursts of up to 256 beats, beyond the 16 that AXI4 allows.
-- `make synth` was last run on the build before the binary32, rotator,
-  permute, trap and AXI logic were added, so its cell count and slack do not
-  describe this build. Its timing has no wires, ideal clocks and nets buffered
-  by gain, so the +0.88 ns is optimistic. On the raw hierarchical netlist the
-  unbuffered nets between units give -129 ns. The worst paths run from the
-  commit horizon in nvp_trap through nvp_lsu and nvp_vrf's read arbiter into
-  nvp_issue's dispatch state. Hold slack is -0.47 ns before the clock tree.
-- nvp_lsu synthesizes to 322,455 cells, most of them in the per-bank word
-  queues (nvp_lsu_bankq, 172,559) and the return path (nvp_lsu_return,
-  109,239). nvp_perm alone came to 83,239 generic cells in an unmapped Yosys
-  check of the unit, most of them in its staging buffer. The design is far past
-  the size that routes whole, and `make pnr` is not built.
+- `make synth` times the netlist before placement, with no wires, ideal
+  clocks and the nets between units buffered by gain, so its slack is
+  optimistic. Hold slack is -0.61 ns before the clock tree. The cell counts
+  and slacks above were taken on the tree just before the ABORT drain (a few
+  gates in nvp_trap and nvp_issue) was added. The run takes about an hour. A
+  run with ABC's speed script had not finished after more than an hour, so
+  the flow maps for area and leaves timing to OpenROAD.
+- The design is far past the size that routes whole, and `make pnr` is not
+  built. nvp_lsu (496,131 cells, most of them in the per-bank word queues and
+  the load return path) and nvp_cordic (464,485) are larger than their jobs
+  need, and nvp_perm's staging buffer and crossbar come to 193,083.
 - The SDC's port budgets (a quarter of the period, at least 0.2 ns) and clock
   uncertainty (0.3 ns setup, 0.1 ns hold) are working assumptions, not figures
   of the specification.
 - Coverage has not been run.
-- The three faults that `make formal` found are fixed, and it passes. At two
-  lanes nvp_issue took element numbers apart with its own lane count, so an
-  element operand above group 0 was read from the wrong group and a resume
-  above group 0 hung. After an ABORT, squashed slots could still wait in a
-  unit queue of nvp_issue and be offered again for a new instruction, and the
-  ready bits of squashed groups that had issued stayed clear. Dispatch now
-  waits after an ABORT until STATUS.QUIESCENT, and nvp_issue then starts
-  afresh as at a resume, which costs the first command after an ABORT the
-  time older stores take to land. The ABORT faults also affected the shipped
-  build. The top-level case `trap_abort_queues` shows the ready-bit fault
-  there (it hung before the fix), but its run that reuses squashed slots
-  passed before the fix too, so the queue fault is shown only by `make formal`.
+- After an ABORT, dispatch waits until STATUS.QUIESCENT and nvp_issue then
+  starts afresh as at a resume, so the first command after an ABORT waits for
+  older stores to land. A squashed slot revived by a new instruction after an
+  ABORT (fixed) is shown only by `make formal`. The top-level case
+  `trap_abort_queues` reuses squashed slots but passed before the fix too.
 - The formal checks of `make formal` are bounded at depth 8 or 10, except the
   tag order, which is proved for every depth. The inductive invariants that
   tie the collectors and units to the harness records are not written (see
