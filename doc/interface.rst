@@ -211,7 +211,8 @@ Bits      Field     Meaning
                     (SETA, GETA, loads and stores, and MAC or binary32
                     instructions with SRC 2)
 21        WB        MAC: also write the rounded accumulator to VD
-20:15     SHIFT     Extra right shift of an accumulator or product
+20:15     SHIFT     Signed extra right shift of an accumulator or product,
+                    -32 to 31 in two's complement
 14        Q15       Fixed-point format: 0 Q31, 1 Q15 pair
 13:12     AMODE     Load and store addressing: 0 unit stride, 1 strided,
                     2 indexed, 3 undefined
@@ -225,7 +226,7 @@ below, whose SRC is 3, whose AMODE is 3, or which breaks a rule of its own
 table (a LOOP body length of 0 or over 64, a SETVL value of 0 or over 64,
 SRC 2 on an instruction that has no b operand or is not a MAC or binary32
 instruction, a VROTK with LOG2N of 0 or over 12, a VBFLY with IMM over 5, CIRC
-with indexed addressing). SRC 3 and AMODE 3 are undefined on every unit.
+with indexed addressing, a fixed-point readout with F + SHIFT below 0). SRC 3 and AMODE 3 are undefined on every unit.
 
 Rejected commands
 -----------------
@@ -363,8 +364,15 @@ halves of the entry (low half for the low element), each with 30 fraction
 bits. Accumulation wraps modulo 2^80 (2^40 per half).
 
 Readout. ``R(x)`` turns an accumulator or product value into an element. It
-shifts x right by ``F + SHIFT`` bits, where F is 31 (Q31) or 15 (Q15), rounds
-by the rounding mode, then saturates or wraps to 32 (Q31) or 16 (Q15) bits.
+shifts x right by ``n = F + SHIFT`` bits, where F is 31 (Q31) or 15 (Q15) and
+SHIFT is signed, rounds by the rounding mode, then saturates or wraps to 32
+(Q31) or 16 (Q15) bits. A negative SHIFT reads out coefficients with fewer
+fraction bits than the samples: a Q2.30 coefficient times a Q31 sample reads
+out as Q31 with SHIFT = -1, and a Q3.29 one with SHIFT = -2. The readouts are
+VMUL, VRDACC and the MAC forms with WB set, and each needs ``0 <= n``, so n
+runs from 0 to 62 in Q31 and from 0 to 46 in Q15. A readout with n below 0 is
+an undefined encoding. SHIFT has no effect on the other fixed-point
+instructions and is not checked on them.
 
 ================ ================================================================
 Rounding (RND)   Result of a right shift by n of x
@@ -1174,8 +1182,8 @@ of them, and the bytes of an abandoned write burst are undefined. The AXI4
 protocol does not let a master withdraw a transfer it has offered, so the
 unit's reset may be asserted alone only while the port is idle (no burst open
 and no valid high). In mid-traffic the DMA master must be reset together with
-the unit. An address handshake can take place in the first cycle after the
-internal reset ends.
+the unit. The first address handshakes after a reset complete at the edge
+given under "Reset" below.
 
 Register map
 ------------
@@ -1356,5 +1364,13 @@ reset two rising clock edges after ``rst_ni`` rises, ``cmd_ready_o``,
 ``pready_o``, ``res_valid_o``, ``irq_o`` and every AXI ready and valid output
 are low. Reset discards every queued command and result and returns all
 control state to its reset value. The contents of registers, accumulators,
-the loop buffer and the TCM are not reset. The first transfer on any port can
-take place in the first cycle after the internal reset ends.
+the loop buffer and the TCM are not reset.
+
+Every ready output comes from a flop that the internal reset clears and that
+sets at the first rising edge after the internal reset ends. Counting the
+rising edges of ``clk_i`` from the first one at which the synchronizer sees
+``rst_ni`` high, the internal reset ends at edge 2, ``cmd_ready_o``,
+``pready_o``, ``s_axi_awready_o`` and ``s_axi_arready_o`` rise after edge 3,
+and the first command transfer, the first APB access phase and the first AW
+and AR handshakes complete at edge 4. No transfer completes at an earlier
+edge.
