@@ -155,10 +155,15 @@ test:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory -j$(JOBS) -k units $(TOP_BUILD) $(BUILD)/model/test_model \
 	  $(BUILD)/model/rotator_accuracy > $(BUILD)/test-build.log 2>&1 || true
-	@rm -f $(BUILD)/test-results.txt; \
-	for t in $(UNIT_TESTS); do $(MAKE) --no-print-directory -s unit-$$t 2>&1 | grep -E '^(PASS|FAIL) ' >> $(BUILD)/test-results.txt \
-	  || echo "FAIL unit-$$t" >> $(BUILD)/test-results.txt; done; \
-	if [ -n "$(TOP_BUILD)" ]; then $(MAKE) --no-print-directory -s test-top > $(BUILD)/test-top.log 2>&1; rc=$$?; \
+	@rm -f $(BUILD)/test-results.txt $(BUILD)/unit-*.result; \
+	printf '%s\n' $(UNIT_TESTS) | xargs -P $(JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory -s unit-{} 2>&1 | grep -E "^(PASS|FAIL) " > $(BUILD)/unit-{}.result \
+	   || echo "FAIL unit-{}" > $(BUILD)/unit-{}.result' & units_pid=$$!; \
+	if [ -n "$(TOP_BUILD)" ]; then $(MAKE) --no-print-directory -s test-top > $(BUILD)/test-top.log 2>&1; rc=$$?; fi; \
+	wait $$units_pid; \
+	for t in $(UNIT_TESTS); do cat $(BUILD)/unit-$$t.result 2>/dev/null >> $(BUILD)/test-results.txt \
+	  || echo "FAIL unit-$$t (no result)" >> $(BUILD)/test-results.txt; done; \
+	if [ -n "$(TOP_BUILD)" ]; then \
 	  grep -E '^(PASS|FAIL) ' $(BUILD)/test-top.log >> $(BUILD)/test-results.txt; \
 	  if [ $$rc -ne 0 ] && ! grep -q '^FAIL ' $(BUILD)/test-top.log; then echo "FAIL test-top (did not run)" >> $(BUILD)/test-results.txt; fi; \
 	  $(MAKE) --no-print-directory -s fir-accuracy 2>&1 | grep -E '^(PASS|FAIL) ' >> $(BUILD)/test-results.txt \

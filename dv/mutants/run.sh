@@ -17,12 +17,13 @@ run_one() {
     echo "GONE $id $(cat "$copy/apply.log")"
     return
   fi
-  if ! make -C "$copy" -s "build/unit/$test/Vtb" > "$copy/build.log" 2>&1; then
+  # mutant builds skip coverage, which only make coverage reads
+  if ! make -C "$copy" -s COVERAGE_FLAGS= "build/unit/$test/Vtb" > "$copy/build.log" 2>&1; then
     echo "NOBUILD $id"
     return
   fi
   # a wall-clock time-out is no kill; the testbench's own cycle watchdog is
-  if timeout 600 make -C "$copy" -s "unit-$test" > "$copy/run.log" 2>&1; then
+  if timeout 600 make -C "$copy" -s COVERAGE_FLAGS= "unit-$test" > "$copy/run.log" 2>&1; then
     echo "SURVIVED $id unit-$test"
   elif [ $? -eq 124 ]; then
     echo "TIMEOUT $id unit-$test"

@@ -52,9 +52,12 @@ TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/top/top_host.cpp dv/top/t
   dv/model/nvp_model.cpp dv/model/nvp_model_trap.cpp dv/programs/programs.cpp \
   dv/programs/random_program.cpp $(MODEL_UNITS_SRC)
 TOP_INCLUDES := -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/programs -I$(CURDIR)/sw
+# The run-time code and the harness are compiled with -O2. The cold code (the
+# constructors and the coverage set-up, one function of some 15,000 points) is
+# left unoptimized, because optimizing it took over ten minutes of one core.
 TOP_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style -Irtl -O2 --build-jobs 4 $(COVERAGE_FLAGS) \
-  -CFLAGS "-O2 -std=c++17 $(TOP_INCLUDES)"
+  -CFLAGS "-std=c++17 $(TOP_INCLUDES)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0"
 
 $(TOP_BIN): $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) $(TOP_SV) $(TOP_CPP) \
   $(wildcard dv/top/*.h dv/model/*.h dv/programs/*.h sw/*.h)
