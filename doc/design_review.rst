@@ -134,8 +134,19 @@ in the last full ``make test`` run on this tree.
      - The unit notes say a read entry may use any bank the write side does not, but the RTL holds a read back from every bank a waiting write entry needs, used this slot or not. This costs rate only
      - The notes are to be corrected or the gate narrowed to the banks taken. Rate only, listed in the README's known issues
      - None yet
+   * - 4-1
+     - Medium
+     - A stride-16 load stream runs at 12 cycles per group and a stride-2 stream at 4 cycles per 3 groups, but the specification gave no rate for groups with several words in one bank, so neither could be told from a fault
+     - The specification states the entry, room, service and return-port rules and the resulting cycles per group for strides of 1, 2, 3, 4, 8, 16 and 64 words and for evenly spread indices (see "Load and store rates")
+     - None yet. The top-level case ``lsu_rates`` will measure these strides and random indices against the figures
+   * - 4-2
+     - Medium
+     - A load that shares no word with an older indexed store, but lies inside the store's word range, waits until the store drains, and the specification did not say so
+     - The specification states which loads wait, until when, and that younger groups wait behind them (see "Loads behind waiting stores")
+     - None yet. The top-level case ``lsu_store_hold`` will check the hold of an overlapping load, of a load inside the range only, and the absence of a hold outside it
 
 
 Rows R1 to R12 come from the first review, rows 2-1 to 2-5 from the second, and
 rows 3-1 to 3-6 from the review of the AXI4 slave that accepts addresses ahead
-of its data.
+of its data. Rows 4-1 and 4-2 record gaps found when the specification was
+read against nvp_lsu.

@@ -464,6 +464,100 @@ Memory order. Loads and stores of the unit take effect in program order as
 seen by the unit itself. When two elements of one store write the same word,
 the higher element wins. Every word access is atomic.
 
+Load and store rates
+
+A group moves from the check stage of nvp_lsu into per-bank queues, and each
+bank hands its oldest word to the TCM. A unit-stride stream keeps up one group
+per cycle. Groups that put several words into one bank, or streams that keep
+returning to the same banks, run slower. The rules below set the rate when no
+AXI beat is waiting and no other unit holds the LSU up. They are the same for
+loads and stores, except for the return ports, which only loads use.
+
+============== ================================================================
+Rule           Effect
+============== ================================================================
+Entry          One group enters the bank queues per cycle, and it writes at
+               most one word into each bank per cycle, lowest lane first. A
+               group whose busiest bank gets k of its words therefore holds the
+               entry for k cycles (k is 1 to 8), and no other group enters
+               meanwhile
+Room           Each bank has room for eight words, counted from the cycle
+               their group enters until the TCM takes them. A group enters only
+               when every bank it touches has room for all of its words
+Held words     A bank holds at most four written words. A word that finds its
+               bank full stays at the entry, which extends the entry of its
+               group by a cycle per cycle it waits
+Service        A bank serves one word per cycle, oldest first, in phases 1 to
+               3 of its four-cycle frame. Phase 0 belongs to the AXI slave
+               whether it is used or not (see "Concurrency"). A word can be
+               served from the cycle after it was written
+Return ports   Every lane takes at most one load word per cycle from banks 0
+               to 7 and one from banks 8 to 15. When the oldest words of
+               several banks in one half are loads for the same lane, the
+               lowest of those banks is served and the others wait a cycle
+============== ================================================================
+
+Take W as the number of words the busiest bank receives per group, averaged
+over the stream. A stream then needs ``max(k, 4W/3, 1)`` cycles per group,
+because each bank serves three words per frame. The one exception is a group
+with all eight words in one bank. It needs all eight places of room, so it
+enters only once the bank is empty, and the bank is idle in that cycle. Such a
+stream runs at one group per three frames, 12 cycles.
+
+For a stride of s words (S0 = 4s bytes, either sign), W is ``gcd(s, 16) / 2``.
+An odd stride puts each group into eight banks and the next group into the
+other eight, so W is one half and k is 1. An even stride puts every group into
+the same banks, and each lane always meets the same bank, so the return ports
+never hold such a stream up.
+
+============ ============ ============== =================================
+Stride (s)   S0 (bytes)   Busiest bank   Cycles per group
+============ ============ ============== =================================
+1            4            1/2            1
+2            8            1              4/3 (4 cycles per 3 groups)
+3            12           1/2            1
+4            16           2              8/3 (8 cycles per 3 groups)
+8            32           4              16/3 (16 cycles per 3 groups)
+16           64           8              12
+64           256          8              12
+============ ============ ============== =================================
+
+These are steady-state figures for a long stream of VL-64 instructions in
+which each instruction starts 64 strides after the previous one (for example
+with POSTMOD), so that every group meets the same banks. The LSU takes up to
+about twelve groups ahead of its bank queues when a stream starts, so the
+rate is measured from the 32nd group on. Over any span of groups after that,
+the cycles between taking the first and the last group of the span must equal
+the span times the figure above, to within four cycles.
+
+With indices drawn evenly from at least 256 words, the queues rarely run out
+of room, and each group costs its own k. A stream of N groups (N at least
+500) is then taken in ``sum(k_g)`` cycles to within 3 percent, where k_g is the
+word count of the busiest bank of group g. When the indices crowd into a few
+banks, the return ports and the room can slow the stream further. No figure
+is given for that case beyond the lower bound: never fewer than ``sum(k_g)``
+cycles, nor fewer than 4/3 cycles per word of the busiest bank.
+
+Loads behind waiting stores
+
+A store group waits in a store buffer of four groups from its check until the
+horizon lets it write, and the buffer keeps the word range of each group, from
+the lowest to the highest word address of its active lanes. A load group
+whose own word range meets the range of any group in the buffer waits in the
+check stage. It enters the bank queues no earlier than the cycle after the
+last such store group has entered them, and its reads then queue behind the
+store's writes in every bank.
+
+The compare uses ranges only. A load that reads none of the store's words but
+lies between its lowest and highest word waits exactly as long as a load that
+overlaps. For example, an indexed store whose active offsets are 0x0 and
+0x1000 from X holds a load of the eight words from X + 0x800 until that store
+group has drained, although no word is shared. The check stage is in order,
+so every group checked after a waiting load, load or store, waits behind it.
+A load group whose range meets no group in the buffer is not held. It only
+gives way in a cycle in which a store group enters the bank queues, since
+the older store goes first.
+
 binary32 instructions (UNIT 2)
 ------------------------------
 
