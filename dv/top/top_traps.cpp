@@ -1080,6 +1080,70 @@ std::vector<Step> random_interrupt_steps(const Program& program, const HostPlan&
   return steps;
 }
 
+// An independent VSLUP by 9 right behind a load or store that faults at element, then a VMV
+// and more permute instructions. The permute unit takes the VMV's first group as soon as the
+// slide has all its inputs, which moves the slide's outputs to the drain, and none of them can
+// write while the faulting instruction is the horizon. Each VFMUL ahead of the load holds the
+// horizon for a few more cycles, because with TRAP_OVF set its groups clear at rounding.
+Program perm_drain(uint32_t element, uint32_t holders, bool store) {
+  Program p;
+  p.name = "trap_perm_drain_" + std::string(store ? "store_" : "load_") + std::to_string(holders) +
+           "_" + std::to_string(element);
+  fill(p, 0xA000, 64, 121);
+  for (uint32_t reg = 16; reg <= 19; ++reg) set_register(p, reg, 106 + reg);
+  std::mt19937 random(125);
+  for (uint32_t elem = 0; elem < kElems; ++elem) {
+    p.vreg_init.push_back({1, elem, 0x3FC00000u | (static_cast<uint32_t>(random()) & 0x7FFFFF)});
+    p.vreg_init.push_back({2, elem, 0x40000000u | (static_cast<uint32_t>(random()) & 0x7FFFFF)});
+  }
+
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0xA000));
+  c.push_back(seta(2, 0xB000));
+  if (holders > 0) c.push_back(setmode(mode_bits(kHalfEven, true, kFloatNearest, false, true)));
+  for (uint32_t holder = 0; holder < holders; ++holder) c.push_back(vfp(kVfmul, 4 + holder, 1, 2, 0));
+  c.push_back(store ? vst(17, 1) : vld(8, 1));
+  c.push_back(perm(kVslup, 10, 16, 17, 9));
+  c.push_back(perm(kVmv, 12, 18, 0, 0));
+  c.push_back(perm(kVzip, 13, 16, 19, 0));
+  c.push_back(perm(kVsldn, 15, 17, 18, 3));
+  c.push_back(vbfly(20, 18, 19, 4));
+  c.push_back(perm(kVslup, 22, 19, 16, 17));
+  if (holders > 0) c.push_back(setmode(mode_bits(kHalfEven, true)));
+
+  std::vector<uint32_t> written = {10, 12, 13, 14, 15, 20, 21, 22};
+  if (!store) written.push_back(8);
+  for (uint32_t holder = 0; holder < holders; ++holder) written.push_back(4 + holder);
+  for (uint32_t reg : written) c.push_back(vst(reg, 2, kUnitStride, false, true, 256));
+  c.push_back(vld(23, 1));
+  c.push_back(vst(23, 2));
+  return p;
+}
+
+// Faults from the last element down to group 4, so that the squash lands at several points of
+// the slide's drain, and one watchpoint run per horizon holder count
+std::vector<Step> perm_drain_steps(bool watch) {
+  std::vector<Step> steps;
+  for (uint32_t holders = 0; holders <= 2; ++holders) {
+    for (bool store : {false, true}) {
+      if (watch && store) continue;
+      const std::vector<uint32_t> elements =
+          watch ? std::vector<uint32_t>{63, 45} : std::vector<uint32_t>{63, 60, 57, 56, 50, 47, 40, 33};
+      for (uint32_t element : elements) {
+        Step step{perm_drain(element, holders, store), HostPlan{}, Traffic{}};
+        if (watch) {
+          step.plan.watchpoints.push_back(watch_word(0xA000 + 4 * element, true, false));
+        } else {
+          step.plan.regions.push_back(deny(0xA000 + 4 * element, 1, !store, store));
+        }
+        steps.push_back(step);
+      }
+    }
+  }
+  return steps;
+}
+
 // ABORT while running and while trapped, each followed by a program that must run normally
 bool trap_abort(TopBench& bench, const Options& options) {
   Program after = random_program(300, 60);
@@ -1349,6 +1413,10 @@ void add_trap_cases(std::map<std::string, Case>& all) {
     const Program program = chained_reduction(options.test, true);
     const std::vector<Step> steps = reduction_steps(program, reduction_regions(), 300, 3);
     return run_counted_steps(bench, options, steps, FaultCounts{4, 0, 0});
+  };
+  all["trap_perm_drain"] = [](TopBench& bench, const Options& options) {
+    const bool regions = run_counted_steps(bench, options, perm_drain_steps(false), FaultCounts{1, 0, 0});
+    return run_counted_steps(bench, options, perm_drain_steps(true), FaultCounts{0, 0, 1}) && regions;
   };
   all["trap_abort"] = trap_abort;
   all["trap_abort_queues"] = trap_abort_queues;
