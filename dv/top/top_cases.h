@@ -43,3 +43,4 @@ bool kernel_under_axi_writes(TopBench& bench, const Options& options, const nvp:
 void add_biquad_eq_cases(std::map<std::string, Case>& all);
 void add_permute_zip_cases(std::map<std::string, Case>& all);
 void add_cover_cases(std::map<std::string, Case>& all);
+void add_lsu_rate_cases(std::map<std::string, Case>& all);

@@ -206,6 +206,7 @@ std::map<std::string, Case> cases() {
   add_biquad_eq_cases(all);
   add_permute_zip_cases(all);
   add_cover_cases(all);
+  add_lsu_rate_cases(all);
   all["file"] = program_file;
   all["reset_mid"] = [](TopBench& bench, const Options& options) {
     const nvp::Program program = nvp::random_program(options.seed + 100, kRandomItems);
