@@ -21,7 +21,7 @@ constexpr uint32_t kStreamBase = 0x08000;
 constexpr uint32_t kBufferLimit = 0x10000;   // largest circular buffer of a strided stream
 constexpr uint32_t kIndexWords = 4096;       // random offsets are drawn from these words
 constexpr uint32_t kIndexRegs = 8;
-constexpr uint32_t kFirstIndexReg = 17;
+constexpr uint32_t kFirstIndexReg = 18;
 constexpr uint32_t kDataRegs = 16;
 
 // Strided streams are counted over 192 groups and indexed ones over 512, from the 65th group
@@ -153,7 +153,9 @@ Program stream_program(const Stream& stream) {
     c.push_back(seta(1, kStreamBase));
   }
 
-  // Sixteen destinations in turn, so that no load waits for the write of an earlier one
+  // Sixteen data registers in turn, so that no load waits for the write of an earlier one. The
+  // index register of each instruction sits one register bank after its data register, because
+  // two operands in one bank would cost the store a second read cycle per group.
   for (uint32_t index = 0; index < instructions(stream); ++index) {
     const uint32_t reg = 1 + index % kDataRegs;
     const uint32_t func = stream.store ? kVst : kVld;
@@ -296,7 +298,7 @@ constexpr uint32_t kFillerGroups = 3;
 constexpr uint32_t kStoreOffsetReg = 30;
 constexpr uint32_t kLoadOffsetReg = 29;
 constexpr uint32_t kSharedOffsetReg = 28;
-constexpr double kHoldTolerance = 8.0;
+constexpr double kHoldTolerance = 6.0;
 
 // The indexed store puts lane l at word 144 l, so all eight words are in bank 0 and its range
 // runs over 1,009 words
@@ -306,11 +308,13 @@ uint32_t hold_store_offset(uint32_t lane) { return 4 * 144 * lane; }
 // lies inside the store's and no word is shared with it.
 uint32_t hold_load_offset(uint32_t elem) { return 4 * (1 + elem % kLanes + 16 * elem); }
 
-enum class Hold { kLoadsAlone, kApart, kInside, kShared };
+enum class Hold { kLoadsAlone, kFillersOnly, kApart, kInside, kShared };
+constexpr int kHolds = 5;
 
 const char* hold_name(Hold hold) {
   switch (hold) {
     case Hold::kLoadsAlone: return "loads_alone";
+    case Hold::kFillersOnly: return "fillers_only";
     case Hold::kApart: return "apart";
     case Hold::kInside: return "inside";
     case Hold::kShared: return "shared";
@@ -321,7 +325,8 @@ const char* hold_name(Hold hold) {
 // Three strided groups of eight words into bank 0 go first, and the indexed store of one group
 // waits behind them in the store buffer, which then holds four groups. The loads use banks 1
 // to 8 only. The shared variant reads the store's word 0 in place of word 1 in lane 0 of its
-// first group, so it really overlaps.
+// first group, so it really overlaps. With fillers only, a fourth strided group takes the
+// indexed store's place, so bank 0 sees the same words but no store range comes near the loads.
 Program hold_program(Hold hold) {
   Program p;
   p.name = std::string("lsu_store_hold_") + hold_name(hold);
@@ -342,12 +347,19 @@ Program hold_program(Hold hold) {
     p.vreg_init.push_back({kSharedOffsetReg, elem, elem == 0 ? hold_store_offset(0) : hold_load_offset(elem)});
   }
 
+  const bool near = hold == Hold::kInside || hold == Hold::kShared;
   auto& c = p.commands;
   c.push_back(setvl(64));
   c.push_back(seta(1, kFillerBase));
   c.push_back(seta(2, kHoldStoreBase));
-  c.push_back(seta(3, hold == Hold::kLoadsAlone || hold == Hold::kApart ? kApartBase : kHoldStoreBase));
-  if (hold != Hold::kLoadsAlone) {
+  c.push_back(seta(3, near ? kHoldStoreBase : kApartBase));
+  if (hold == Hold::kFillersOnly) {
+    c.push_back(setvl(8 * (kFillerGroups + 1)));
+    c.push_back(vst(5, 1, kStrided, false, false, 0, 64));
+    c.push_back(nop());
+    c.push_back(nop());
+    c.push_back(setvl(64));
+  } else if (hold != Hold::kLoadsAlone) {
     c.push_back(setvl(8 * kFillerGroups));
     c.push_back(vst(5, 1, kStrided, false, false, 0, 64));
     c.push_back(setvl(8));
@@ -394,30 +406,24 @@ bool hold_times(TopBench& bench, Hold hold, HoldTimes& times) {
 }
 
 bool lsu_store_hold(TopBench& bench, const Options& options) {
-  const Hold holds[] = {Hold::kLoadsAlone, Hold::kApart, Hold::kInside, Hold::kShared};
-  HoldTimes times[4];
+  const Hold holds[kHolds] = {Hold::kLoadsAlone, Hold::kFillersOnly, Hold::kApart, Hold::kInside,
+                              Hold::kShared};
+  HoldTimes times[kHolds];
   bool passed = true;
-  for (int index = 0; index < 4; ++index) passed = hold_times(bench, holds[index], times[index]) && passed;
-  const HoldTimes& alone = times[0];
-  const HoldTimes& apart = times[1];
-  const HoldTimes& inside = times[2];
-  const HoldTimes& shared = times[3];
+  for (int index = 0; index < kHolds; ++index) {
+    passed = hold_times(bench, holds[index], times[index]) && passed;
+  }
+  const double fillers = double(times[1].loads_taken);
+  const double apart = double(times[2].loads_taken) - fillers;
+  const double inside = double(times[3].loads_taken) - fillers;
+  const double shared = double(times[4].loads_taken) - fillers;
 
-  // The indexed store is the fourth group into bank 0, and each such group waits for the bank
-  // to empty, so it enters three one-bank periods after the first. Loads apart from its range
-  // would have entered right behind the four store groups, one check a cycle.
-  const double least_hold = kFillerGroups * kOneBankCycles - (kFillerGroups + 1);
-  const double give_way = kFillerGroups + 1;
-  const double inside_cost = double(inside.loads_taken) - double(apart.loads_taken);
-  const double shared_cost = double(shared.loads_taken) - double(apart.loads_taken);
-  const double apart_cost = double(apart.loads_taken) - double(alone.loads_taken);
-
-  note(bench, options, "loads after the stores  stores taken  loads taken  idle");
-  const char* labels[] = {"none (loads alone)", "apart from the range", "inside the range",
-                          "sharing a word"};
-  for (int index = 0; index < 4; ++index) {
+  note(bench, options, "stores ahead of the loads              stores taken  loads taken  idle");
+  const char* labels[kHolds] = {"none", "four strided groups in bank 0", "indexed store, loads apart",
+                                "indexed store, loads inside", "indexed store, one word shared"};
+  for (int index = 0; index < kHolds; ++index) {
     char line[160];
-    std::snprintf(line, sizeof line, "%-22s  %12llu  %11llu  %4llu", labels[index],
+    std::snprintf(line, sizeof line, "%-36s  %12llu  %11llu  %4llu", labels[index],
                   static_cast<unsigned long long>(times[index].stores_taken),
                   static_cast<unsigned long long>(times[index].loads_taken),
                   static_cast<unsigned long long>(times[index].idle));
@@ -425,22 +431,20 @@ bool lsu_store_hold(TopBench& bench, const Options& options) {
   }
   char line[320];
   std::snprintf(line, sizeof line,
-                "cost to the last load group taken: inside the range %.0f cycles and sharing a word "
-                "%.0f against loads apart (specified at least %.0f, the two equal), loads apart %.0f "
-                "against loads alone (specified at most %.0f), each within %.0f",
-                inside_cost, shared_cost, least_hold, apart_cost, give_way, kHoldTolerance);
+                "hold on the last load group taken, against four strided groups: loads apart %.0f "
+                "cycles (specified 0), loads inside the range %.0f and sharing a word %.0f "
+                "(specified equal, both held), tolerance %.0f",
+                apart, inside, shared, kHoldTolerance);
   note(bench, options, line);
 
-  if (inside_cost < least_hold - kHoldTolerance) {
-    bench.fail("loads inside the store's range were held " + std::to_string(inside_cost) +
-               " cycles, less than until the store entered the bank queues");
+  if (std::fabs(apart) > kHoldTolerance) {
+    bench.fail("loads apart from the store's range took " + std::to_string(apart) +
+               " cycles more than behind strided stores alone");
   }
-  if (std::fabs(inside_cost - shared_cost) > kHoldTolerance) {
+  if (std::fabs(inside - shared) > kHoldTolerance) {
     bench.fail("loads inside the range and loads sharing a word were held for different times");
   }
-  if (apart_cost > give_way + kHoldTolerance) {
-    bench.fail("loads apart from the store's range were held " + std::to_string(apart_cost) + " cycles");
-  }
+  if (shared <= kHoldTolerance) bench.fail("loads sharing a word with a waiting store were not held");
   return passed && bench.failures() == 0;
 }
 

@@ -1122,7 +1122,8 @@ Program perm_drain(uint32_t element, uint32_t holders, bool store) {
 }
 
 // Faults from the last element down to group 4, so that the squash lands at several points of
-// the slide's drain, and one watchpoint run per horizon holder count
+// the slide's drain, and watchpoint runs for each count of horizon holders. A watchpoint stays
+// armed, so the load of the same words at the end of the program traps on it again.
 std::vector<Step> perm_drain_steps(bool watch) {
   std::vector<Step> steps;
   for (uint32_t holders = 0; holders <= 2; ++holders) {
@@ -1416,7 +1417,7 @@ void add_trap_cases(std::map<std::string, Case>& all) {
   };
   all["trap_perm_drain"] = [](TopBench& bench, const Options& options) {
     const bool regions = run_counted_steps(bench, options, perm_drain_steps(false), FaultCounts{1, 0, 0});
-    return run_counted_steps(bench, options, perm_drain_steps(true), FaultCounts{0, 0, 1}) && regions;
+    return run_counted_steps(bench, options, perm_drain_steps(true), FaultCounts{0, 0, 2}) && regions;
   };
   all["trap_abort"] = trap_abort;
   all["trap_abort_queues"] = trap_abort_queues;
