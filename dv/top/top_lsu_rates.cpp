@@ -127,7 +127,9 @@ Program stream_program(const Stream& stream) {
   p.name = "lsu_rates_" + stream.name;
   std::mt19937 random(500 + stream.stride_words + stream.seed + (stream.store ? 1000 : 0));
   std::vector<uint32_t> touched;
-  for (const auto& words : stream_groups(stream)) touched.insert(touched.end(), words.begin(), words.end());
+  for (const auto& words : stream_groups(stream)) {
+    touched.insert(touched.end(), words.begin(), words.end());
+  }
   std::sort(touched.begin(), touched.end());
   touched.erase(std::unique(touched.begin(), touched.end()), touched.end());
   for (uint32_t word : touched) p.tcm_init.push_back({word, static_cast<uint32_t>(random())});
@@ -160,7 +162,8 @@ Program stream_program(const Stream& stream) {
     const uint32_t reg = 1 + index % kDataRegs;
     const uint32_t func = stream.store ? kVst : kVld;
     if (stream.stride_words == 0) {
-      c.push_back(memory(func, reg, 1, kIndexed, false, false, 0, 0, kFirstIndexReg + index % kIndexRegs));
+      const uint32_t index_reg = kFirstIndexReg + index % kIndexRegs;
+      c.push_back(memory(func, reg, 1, kIndexed, false, false, 0, 0, index_reg));
     } else {
       const int32_t stride = static_cast<int32_t>(4 * stream.stride_words);
       c.push_back(memory(func, reg, 1, kStrided, true, true, 64 * stride, stride, 0));
@@ -168,7 +171,9 @@ Program stream_program(const Stream& stream) {
   }
   if (!stream.store) {
     c.push_back(seta(2, 0x1C000));
-    for (uint32_t reg = 1; reg <= kDataRegs; ++reg) c.push_back(vst(reg, 2, kUnitStride, false, true, 256));
+    for (uint32_t reg = 1; reg <= kDataRegs; ++reg) {
+      c.push_back(vst(reg, 2, kUnitStride, false, true, 256));
+    }
   }
   return p;
 }
@@ -260,7 +265,8 @@ std::vector<Stream> rate_streams() {
       streams.push_back(Stream{kind + "_stride_" + std::to_string(stride), store, stride, 0});
     }
     for (uint32_t seed : {1u, 2u}) {
-      streams.push_back(Stream{kind + "_indexed_" + std::to_string(seed), store, 0, seed + (store ? 10 : 0)});
+      const uint32_t drawn = seed + (store ? 10 : 0);
+      streams.push_back(Stream{kind + "_indexed_" + std::to_string(seed), store, 0, drawn});
     }
   }
   return streams;
@@ -275,7 +281,8 @@ bool lsu_rates(TopBench& bench, const Options& options) {
     rows.push_back(row);
   }
 
-  note(bench, options, "stream              groups  cycles  per group  specified  window allowed   result");
+  note(bench, options,
+       "stream              groups  cycles  per group  specified  window allowed   result");
   for (const Row& row : rows) {
     char line[200];
     std::snprintf(line, sizeof line, "%-18s  %6llu  %6llu  %9.3f  %9.3f  %6.0f to %6.0f  %s",
@@ -344,7 +351,8 @@ Program hold_program(Hold hold) {
   for (uint32_t elem = 0; elem < kElems; ++elem) {
     p.vreg_init.push_back({kStoreOffsetReg, elem, hold_store_offset(elem % kLanes)});
     p.vreg_init.push_back({kLoadOffsetReg, elem, hold_load_offset(elem)});
-    p.vreg_init.push_back({kSharedOffsetReg, elem, elem == 0 ? hold_store_offset(0) : hold_load_offset(elem)});
+    const uint32_t shared = elem == 0 ? hold_store_offset(0) : hold_load_offset(elem);
+    p.vreg_init.push_back({kSharedOffsetReg, elem, shared});
   }
 
   const bool near = hold == Hold::kInside || hold == Hold::kShared;
@@ -397,7 +405,9 @@ bool hold_times(TopBench& bench, Hold hold, HoldTimes& times) {
       times.loads_taken = bench.cycle() - clear;
     }
   }
-  if (times.loads_taken == 0) bench.fail(std::string(hold_name(hold)) + ": the loads were not all taken");
+  if (times.loads_taken == 0) {
+    bench.fail(std::string(hold_name(hold)) + ": the loads were not all taken");
+  }
 
   bool passed = bench.run_to_commit(bench.expected_commits());
   bench.wait_status(NVP_STATUS_IDLE, NVP_STATUS_IDLE, 2000, "after the loads");
@@ -419,7 +429,8 @@ bool lsu_store_hold(TopBench& bench, const Options& options) {
   const double shared = double(times[4].loads_taken) - fillers;
 
   note(bench, options, "stores ahead of the loads              stores taken  loads taken  idle");
-  const char* labels[kHolds] = {"none", "four strided groups in bank 0", "indexed store, loads apart",
+  const char* labels[kHolds] = {"none", "four strided groups in bank 0",
+                                "indexed store, loads apart",
                                 "indexed store, loads inside", "indexed store, one word shared"};
   for (int index = 0; index < kHolds; ++index) {
     char line[160];
@@ -444,7 +455,9 @@ bool lsu_store_hold(TopBench& bench, const Options& options) {
   if (std::fabs(inside - shared) > kHoldTolerance) {
     bench.fail("loads inside the range and loads sharing a word were held for different times");
   }
-  if (shared <= kHoldTolerance) bench.fail("loads sharing a word with a waiting store were not held");
+  if (shared <= kHoldTolerance) {
+    bench.fail("loads sharing a word with a waiting store were not held");
+  }
   return passed && bench.failures() == 0;
 }
 

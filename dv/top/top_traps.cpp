@@ -1102,7 +1102,9 @@ Program perm_drain(uint32_t element, uint32_t holders, bool store) {
   c.push_back(seta(1, 0xA000));
   c.push_back(seta(2, 0xB000));
   if (holders > 0) c.push_back(setmode(mode_bits(kHalfEven, true, kFloatNearest, false, true)));
-  for (uint32_t holder = 0; holder < holders; ++holder) c.push_back(vfp(kVfmul, 4 + holder, 1, 2, 0));
+  for (uint32_t holder = 0; holder < holders; ++holder) {
+    c.push_back(vfp(kVfmul, 4 + holder, 1, 2, 0));
+  }
   c.push_back(store ? vst(17, 1) : vld(8, 1));
   c.push_back(perm(kVslup, 10, 16, 17, 9));
   c.push_back(perm(kVmv, 12, 18, 0, 0));
@@ -1129,8 +1131,8 @@ std::vector<Step> perm_drain_steps(bool watch) {
   for (uint32_t holders = 0; holders <= 2; ++holders) {
     for (bool store : {false, true}) {
       if (watch && store) continue;
-      const std::vector<uint32_t> elements =
-          watch ? std::vector<uint32_t>{63, 45} : std::vector<uint32_t>{63, 60, 57, 56, 50, 47, 40, 33};
+      std::vector<uint32_t> elements = {63, 60, 57, 56, 50, 47, 40, 33};
+      if (watch) elements = {63, 45};
       for (uint32_t element : elements) {
         Step step{perm_drain(element, holders, store), HostPlan{}, Traffic{}};
         if (watch) {
@@ -1416,8 +1418,11 @@ void add_trap_cases(std::map<std::string, Case>& all) {
     return run_counted_steps(bench, options, steps, FaultCounts{4, 0, 0});
   };
   all["trap_perm_drain"] = [](TopBench& bench, const Options& options) {
-    const bool regions = run_counted_steps(bench, options, perm_drain_steps(false), FaultCounts{1, 0, 0});
-    return run_counted_steps(bench, options, perm_drain_steps(true), FaultCounts{0, 0, 2}) && regions;
+    const bool regions =
+        run_counted_steps(bench, options, perm_drain_steps(false), FaultCounts{1, 0, 0});
+    const bool watch =
+        run_counted_steps(bench, options, perm_drain_steps(true), FaultCounts{0, 0, 2});
+    return regions && watch;
   };
   all["trap_abort"] = trap_abort;
   all["trap_abort_queues"] = trap_abort_queues;
