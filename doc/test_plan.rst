@@ -387,6 +387,80 @@ VD+1 of a two-output instruction is taken to wrap from v31 to v0, as the
 element operand register does, and the programs never use VD = 31 with two
 outputs.
 
+Load and store rates
+--------------------
+
+``lsu_rates`` measures streams of loads and of stores against the figures of
+the specification, section "Load and store rates". A strided stream is 40
+VL-64 instructions with a stride of 1, 2, 3, 4, 8, 16 or 64 words, each one
+starting 64 strides after the one before in a circular buffer, so that every
+group meets the same banks. An indexed stream is 80 instructions whose
+offsets come from eight registers, each holding 64 distinct words drawn at
+random from 4,096. Loads write sixteen registers in turn, so that none waits
+for an earlier write, and an index register never shares a register file bank
+with the data register of its instruction, which would cost a store a second
+read cycle per group. The counters are frozen, read and let run again once
+eight instructions have committed and once more eight instructions before the
+end. COUNT0 and COUNT6 (COUNT7 for stores) between the two snapshots give the
+window, about 190 groups of a strided stream and 510 of an indexed one, well
+past the 32nd group. The stream then runs to the end and is checked against
+the model like any other program.
+
+A strided stream must take ``max(k, 4W/3, 1)`` cycles per group, or 12 when
+all eight words of a group fall into one bank. The specification times the
+span from the first to the last group taken, to within four cycles. A window
+of G groups can also hold most of the gap before its first group and after its
+last, so the case accepts (G-1) to (G+1) times the figure, with four cycles
+more at either end. An indexed stream must take the sum of the busiest-bank
+counts of its groups to within 3 percent, with 8 cycles more at either end of
+the window for a group cut in two. A stream outside its bounds fails the case,
+faster or slower, because the specification gives each figure as an equality.
+
+The figures below come from ``build/top/Vtb_top +test=lsu_rates``, which also
+writes them to ``build/top/results.txt``. Loads and stores gave the same
+cycles for every stride.
+
+============ ====== ====== ========== ==========
+Stream       Groups Cycles Per group  Specified
+============ ====== ====== ========== ==========
+Stride 1     186    186    1.000      1
+Stride 2     187    250    1.337      4/3
+Stride 3     186    186    1.000      1
+Stride 4     190    506    2.663      8/3
+Stride 8     191    1018   5.330      16/3
+Stride 16    191    2298   12.031     12
+Stride 64    191    2298   12.031     12
+Load idx 1   509    1194   2.346      2.344
+Load idx 2   509    1010   1.984      1.984
+Store idx 1  508    1018   2.004      2.000
+Store idx 2  508    970    1.909      1.906
+============ ====== ====== ========== ==========
+
+``lsu_store_hold`` measures the hold of loads behind a waiting indexed store
+(specification, "Loads behind waiting stores"). Three strided groups with all
+eight words in bank 0 go first, so that an indexed store of one group, also in
+bank 0, waits behind them in the store buffer. Its words are 144 apart and
+its range covers 1,009 words. Four VL-64 indexed loads follow. They read banks
+1 to 8 only, so the bank queues never order them behind the stores. The
+program runs five times:
+
+- loads alone;
+- a fourth strided group in place of the indexed store, far from the loads;
+- the indexed store, with the loads outside its range;
+- the indexed store, with every load group inside its range but no word shared;
+- the same, with one word of the first group shared.
+
+Each run polls COUNT6 and COUNT7 from a CLEAR written just before the first
+command and notes when the last load group was taken. The strided-only run
+has the same words in bank 0 as the three with the indexed store, so it is the
+baseline. Loads outside the range must take as long as the baseline, loads
+inside the range exactly as long as those that share a word, and those must
+be held. Each comparison allows 6 cycles, two polls. In
+``build/top/Vtb_top +test=lsu_store_hold`` the last load group was taken after
+50 cycles alone, 80 behind the strided groups, 80 outside the range, and 94
+both inside the range and with a shared word, so the range compare cost the
+loads 14 cycles.
+
 Traps
 -----
 
@@ -490,6 +564,9 @@ trap_chained_consumer   A MAC and readout chained behind a load that faults at
                         element 20, alone and under interrupts
 trap_buffer_fill        Interrupts every 10 to 90 cycles while a 40-entry body
                         fills the loop buffer from a slow command stream
+trap_perm_drain         A slide whose outputs wait in the permute unit's drain,
+                        squashed by a fault of an older load or store (see
+                        "Permute drain")
 review rows             ``trap_r1``, ``trap_r3``, ``trap_r4``, ``trap_r5`` and
                         ``trap_r12`` for the design review rows of the same
                         name, most of them under an interrupt at every cycle or
@@ -601,6 +678,40 @@ when its interrupt runs take no interrupt at all.
 
 The COUNT5 figures and the trap counts of every case are written to
 ``build/top/results.txt`` by ``make test-top``.
+
+Permute drain
+~~~~~~~~~~~~~
+
+Once a permute instruction has all its input groups in, its outputs still to
+be written move to the drain, and the next instruction's groups come in behind
+them (permute unit document, "Operation"). ``trap_perm_drain`` squashes an
+instruction while it sits in the drain. A VSLUP by 9 at VL 64 reads two
+registers that nothing in the program writes, so it issues one group behind a
+load or store. None of its outputs can be written while that older instruction
+is the horizon, so its eight input groups fill all eight slots of the staging
+buffer. A VSPLAT comes next because it keeps no element and needs no slot, so
+the unit takes its first group as soon as the slide's last group is in, and
+the slide's outputs move to the drain. A VMV, VZIP, VSLDN, VBFLY and a second
+VSLUP follow, then a store of every destination and a load of the faulting
+words. With a VMV in place of the VSPLAT the case never reached the drain,
+because the VMV's first group waited for a free slot until the squash.
+
+The fault is a region on element 63, 60, 57, 56, 50, 47, 40 or 33 of the load,
+or of a store in its place, and a watchpoint on element 63 or 45 of the load.
+Each program also runs with one and with two VFMULs ahead of the load, with
+TRAP_OVF set. They never overflow, but their groups clear only at rounding,
+so the horizon reaches the load later and the squash falls later in the
+drain. The watchpoint stays armed and traps again on the final load. That
+makes 48 runs with one protection trap each and 6 runs with two watchpoint
+traps each, and every one is checked and probed like the other trap cases.
+
+In a run of the case alone (``build/top/Vtb_top +test=trap_perm_drain
++coverage=FILE`` on a build with coverage), the design's cover point
+``DrainDropped`` in nvp_perm was hit 99 times and ``SquashDropsInstruction``
+114 times. Runs of each group alone, with a filter on the steps that is not
+part of the harness, hit ``DrainDropped`` 23 times with no VFMUL ahead of the
+load, 38 times with one and 38 with two, and both a faulting load and a
+faulting store hit it in each group.
 
 AXI4 slave
 ----------
@@ -1039,4 +1150,9 @@ level 0. Lines 38 to 40 of nvp_fma_round, three items of the case in
 binary32 roundings against SoftFloat. We have not found why Verilator does not
 count them, and they are not excluded. Its default item, line 41, is excluded
 as unreachable.
+
+The design cover point ``DrainDropped`` in nvp_perm, a squash of an
+instruction whose outputs are still in the permute drain, was not reached by
+any case before ``trap_perm_drain`` (see "Permute drain"). ``make coverage``
+has not been run again since that case was added.
 

@@ -1080,11 +1080,13 @@ std::vector<Step> random_interrupt_steps(const Program& program, const HostPlan&
   return steps;
 }
 
-// An independent VSLUP by 9 right behind a load or store that faults at element, then a VMV
-// and more permute instructions. The permute unit takes the VMV's first group as soon as the
-// slide has all its inputs, which moves the slide's outputs to the drain, and none of them can
-// write while the faulting instruction is the horizon. Each VFMUL ahead of the load holds the
-// horizon for a few more cycles, because with TRAP_OVF set its groups clear at rounding.
+// An independent VSLUP by 9 right behind a load or store that faults at element, then a
+// VSPLAT and more permute instructions. None of the slide's outputs can write while the
+// faulting instruction is the horizon, so its eight groups fill all eight slots of the staging
+// buffer. A VSPLAT keeps no element and needs no slot, so the permute unit still takes its
+// first group once the slide has all its inputs, and the slide's outputs move to the drain.
+// Each VFMUL ahead of the load holds the horizon for a few more cycles, because with TRAP_OVF
+// set its groups clear at rounding.
 Program perm_drain(uint32_t element, uint32_t holders, bool store) {
   Program p;
   p.name = "trap_perm_drain_" + std::string(store ? "store_" : "load_") + std::to_string(holders) +
@@ -1107,14 +1109,15 @@ Program perm_drain(uint32_t element, uint32_t holders, bool store) {
   }
   c.push_back(store ? vst(17, 1) : vld(8, 1));
   c.push_back(perm(kVslup, 10, 16, 17, 9));
-  c.push_back(perm(kVmv, 12, 18, 0, 0));
+  c.push_back(vsplat(12, 0x5A5A0000u | element));
+  c.push_back(perm(kVmv, 24, 18, 0, 0));
   c.push_back(perm(kVzip, 13, 16, 19, 0));
   c.push_back(perm(kVsldn, 15, 17, 18, 3));
   c.push_back(vbfly(20, 18, 19, 4));
   c.push_back(perm(kVslup, 22, 19, 16, 17));
   if (holders > 0) c.push_back(setmode(mode_bits(kHalfEven, true)));
 
-  std::vector<uint32_t> written = {10, 12, 13, 14, 15, 20, 21, 22};
+  std::vector<uint32_t> written = {10, 12, 13, 14, 15, 20, 21, 22, 24};
   if (!store) written.push_back(8);
   for (uint32_t holder = 0; holder < holders; ++holder) written.push_back(4 + holder);
   for (uint32_t reg : written) c.push_back(vst(reg, 2, kUnitStride, false, true, 256));
