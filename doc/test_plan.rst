@@ -396,7 +396,8 @@ VL-64 instructions with a stride of 1, 2, 3, 4, 8, 16 or 64 words, each one
 starting 64 strides after the one before in a circular buffer, so that every
 group meets the same banks. An indexed stream is 80 instructions whose
 offsets come from eight registers, each holding 64 distinct words drawn at
-random from 4,096. Loads write sixteen registers in turn, so that none waits
+random from 4,096, or, for the crowded stream, from the 1,024 of them that
+lie in banks 0 to 3. Loads write sixteen registers in turn, so that none waits
 for an earlier write, and an index register never shares a register file bank
 with the data register of its instruction, which would cost a store a second
 read cycle per group. The counters are frozen, read and let run again once
@@ -415,6 +416,8 @@ more at either end. An indexed stream must take the sum of the busiest-bank
 counts of its groups to within 3 percent, with 8 cycles more at either end of
 the window for a group cut in two. A stream outside its bounds fails the case,
 faster or slower, because the specification gives each figure as an equality.
+The crowded stream has a floor only, the larger of the mean busiest-bank count
+and 4/3 cycles per word of the busiest bank, and fails only below it.
 
 The figures below come from ``build/top/Vtb_top +test=lsu_rates``, which also
 writes them to ``build/top/results.txt``. Loads and stores gave the same
@@ -434,6 +437,8 @@ Load idx 1   509    1194   2.346      2.344
 Load idx 2   509    1010   1.984      1.984
 Store idx 1  508    1018   2.004      2.000
 Store idx 2  508    970    1.909      1.906
+Load crowd   511    1914   3.746      3.703 min
+Store crowd  510    1834   3.596      3.578 min
 ============ ====== ====== ========== ==========
 
 ``lsu_store_hold`` measures the hold of loads behind a waiting indexed store

@@ -34,12 +34,14 @@ constexpr uint64_t kFirstSnapshot = 8;
 constexpr double kOneBankCycles = 12.0;
 constexpr double kSpanTolerance = 4.0;
 constexpr double kIndexedTolerance = 0.03;
+constexpr double kNoCeiling = 1e12;
 
 struct Stream {
   std::string name;
   bool store = false;
   uint32_t stride_words = 0;  // 0 for random indices
   uint32_t seed = 0;
+  uint32_t banks = 0;         // random indices crowd into banks 0 to banks-1, 0 for all banks
 };
 
 uint32_t buffer_bytes(uint32_t stride_words) {
@@ -48,9 +50,11 @@ uint32_t buffer_bytes(uint32_t stride_words) {
 }
 
 // Byte offsets from X of every element of the index registers, distinct within a register
-std::vector<std::vector<uint32_t>> index_offsets(uint32_t seed) {
-  std::vector<uint32_t> words(kIndexWords);
-  std::iota(words.begin(), words.end(), 0u);
+std::vector<std::vector<uint32_t>> index_offsets(uint32_t seed, uint32_t banks) {
+  std::vector<uint32_t> words;
+  for (uint32_t word = 0; word < kIndexWords; ++word) {
+    if (banks == 0 || word % kTcmBanks < banks) words.push_back(word);
+  }
   std::mt19937 random(seed);
   std::vector<std::vector<uint32_t>> offsets;
   for (uint32_t reg = 0; reg < kIndexRegs; ++reg) {
@@ -66,7 +70,7 @@ std::vector<std::vector<uint32_t>> index_offsets(uint32_t seed) {
 std::vector<std::vector<uint32_t>> stream_groups(const Stream& stream) {
   std::vector<std::vector<uint32_t>> groups;
   if (stream.stride_words == 0) {
-    for (const auto& offsets : index_offsets(stream.seed)) {
+    for (const auto& offsets : index_offsets(stream.seed, stream.banks)) {
       for (uint32_t group = 0; group < kGroups; ++group) {
         std::vector<uint32_t> words;
         for (uint32_t lane = 0; lane < kLanes; ++lane) {
@@ -118,6 +122,17 @@ double mean_busiest(const std::vector<std::vector<uint32_t>>& groups) {
   return sum / groups.size();
 }
 
+// Least cycles per group of crowded indices: the mean k, and 4/3 cycles per word of the busiest
+// bank over the stream
+double crowded_floor(const std::vector<std::vector<uint32_t>>& groups) {
+  double bank_words[kTcmBanks] = {};
+  for (const auto& words : groups) {
+    for (uint32_t word : words) bank_words[word % kTcmBanks] += 1.0;
+  }
+  const double w = *std::max_element(bank_words, bank_words + kTcmBanks) / groups.size();
+  return std::max(mean_busiest(groups), 4.0 * w / 3.0);
+}
+
 uint32_t instructions(const Stream& stream) {
   return stream.stride_words == 0 ? kIndexedInstructions : kStridedInstructions;
 }
@@ -142,7 +157,7 @@ Program stream_program(const Stream& stream) {
   auto& c = p.commands;
   c.push_back(setvl(64));
   if (stream.stride_words == 0) {
-    const auto offsets = index_offsets(stream.seed);
+    const auto offsets = index_offsets(stream.seed, stream.banks);
     for (uint32_t reg = 0; reg < kIndexRegs; ++reg) {
       for (uint32_t elem = 0; elem < kElems; ++elem) {
         p.vreg_init.push_back({kFirstIndexReg + reg, elem, offsets[reg][elem]});
@@ -231,9 +246,14 @@ bool measure(TopBench& bench, const Stream& stream, Row& row) {
   row.cycles = second.cycles - first.cycles;
   const auto groups = stream_groups(stream);
   const double g = double(row.groups);
-  if (stream.stride_words == 0) {
-    // Each group costs its own k to within 3 percent. The window may cut one group at either
-    // end, so the mean k of a group is allowed twice more.
+  if (stream.banks > 0) {
+    // Crowded indices have a floor only
+    row.figure = crowded_floor(groups);
+    row.low = g * row.figure - 2.0 * kLanes;
+    row.high = kNoCeiling;
+  } else if (stream.stride_words == 0) {
+    // Each group costs its own k to within 3 percent. The window may cut a group at either end,
+    // so eight cycles, the most one group can cost, are allowed at each.
     row.figure = mean_busiest(groups);
     row.low = g * row.figure * (1.0 - kIndexedTolerance) - 2.0 * kLanes;
     row.high = g * row.figure * (1.0 + kIndexedTolerance) + 2.0 * kLanes;
@@ -262,12 +282,13 @@ std::vector<Stream> rate_streams() {
   for (bool store : {false, true}) {
     const std::string kind = store ? "store" : "load";
     for (uint32_t stride : {1u, 2u, 3u, 4u, 8u, 16u, 64u}) {
-      streams.push_back(Stream{kind + "_stride_" + std::to_string(stride), store, stride, 0});
+      streams.push_back(Stream{kind + "_stride_" + std::to_string(stride), store, stride, 0, 0});
     }
     for (uint32_t seed : {1u, 2u}) {
       const uint32_t drawn = seed + (store ? 10 : 0);
-      streams.push_back(Stream{kind + "_indexed_" + std::to_string(seed), store, 0, drawn});
+      streams.push_back(Stream{kind + "_indexed_" + std::to_string(seed), store, 0, drawn, 0});
     }
+    streams.push_back(Stream{kind + "_crowded", store, 0, store ? 23u : 3u, 4});
   }
   return streams;
 }
@@ -284,12 +305,18 @@ bool lsu_rates(TopBench& bench, const Options& options) {
   note(bench, options,
        "stream              groups  cycles  per group  specified  window allowed   result");
   for (const Row& row : rows) {
+    char allowed[40];
+    if (row.high < kNoCeiling) {
+      std::snprintf(allowed, sizeof allowed, "%6.0f to %6.0f", row.low, row.high);
+    } else {
+      std::snprintf(allowed, sizeof allowed, "%6.0f or more", row.low);
+    }
     char line[200];
-    std::snprintf(line, sizeof line, "%-18s  %6llu  %6llu  %9.3f  %9.3f  %6.0f to %6.0f  %s",
+    std::snprintf(line, sizeof line, "%-18s  %6llu  %6llu  %9.3f  %9.3f  %-16s  %s",
                   row.name.c_str(), static_cast<unsigned long long>(row.groups),
                   static_cast<unsigned long long>(row.cycles),
-                  row.groups ? double(row.cycles) / double(row.groups) : 0.0, row.figure, row.low,
-                  row.high, row.met ? "met" : "MISSED");
+                  row.groups ? double(row.cycles) / double(row.groups) : 0.0, row.figure, allowed,
+                  row.met ? "met" : "MISSED");
     note(bench, options, line);
   }
   return passed && bench.failures() == 0;
