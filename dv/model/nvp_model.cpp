@@ -54,7 +54,7 @@ Fields decode(uint64_t word) {
   f.sat = field(word, 23, 1);
   f.postmod = field(word, 22, 1);
   f.wb = field(word, 21, 1);
-  f.shift = field(word, 15, 6);
+  f.shift = static_cast<int>(field(word, 15, 6)) - (field(word, 20, 1) ? 64 : 0);
   f.q15 = field(word, 14, 1);
   f.amode = field(word, 12, 2);
   f.circ = field(word, 11, 1);
@@ -68,6 +68,10 @@ namespace {
 bool mac_uses_b(uint32_t func) { return func != kVabs && func != kVrdacc; }
 
 bool fma_uses_b(uint32_t func) { return func <= 10; }
+
+bool mac_readout(const Fields& f) {
+  return f.func == kVmul || f.func == kVrdacc || (f.wb && f.func >= kVmac && f.func <= kVmsur);
+}
 
 bool undefined_encoding(const Command& command) {
   const Fields f = decode(command.instr);
@@ -86,6 +90,7 @@ bool undefined_encoding(const Command& command) {
       break;
     case kMac:
       if (f.func == 7 || f.func > kVxor) return true;
+      if (mac_readout(f) && (f.q15 ? 15 : 31) + f.shift < 0) return true;
       elem_ok = mac_uses_b(f.func);
       break;
     case kFma:
@@ -220,7 +225,7 @@ uint32_t Model::Impl::saturate(int64_t x, bool sat, int width) {
 }
 
 uint32_t Model::Impl::readout(i128 x, const Fields& f, int width, int fraction) {
-  const i128 shifted = round_shift(x, fraction + static_cast<int>(f.shift), rounding(f));
+  const i128 shifted = round_shift(x, fraction + f.shift, rounding(f));
   const uint32_t mask = width == 32 ? 0xffffffffu : ((1u << width) - 1);
   if (!saturating(f)) return static_cast<uint32_t>(shifted) & mask;
   const i128 high = (i128{1} << (width - 1)) - 1;

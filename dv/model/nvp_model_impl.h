@@ -17,7 +17,7 @@ struct Fields {
   bool rnd_en;
   uint32_t rnd;
   bool sat_en, sat, postmod, wb;
-  uint32_t shift;
+  int shift;  // signed, -32 to 31
   bool q15;
   uint32_t amode;
   bool circ;

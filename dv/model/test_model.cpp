@@ -342,6 +342,137 @@ void test_product_shift() {
   check_eq(model.vreg(4, 1), 0x00140006, "q15 vshl per half, k from b[3:0]");
 }
 
+MacOptions shifted(int rnd, int sat, int32_t shift, bool q15 = false) {
+  MacOptions options = rounding(rnd, sat, q15);
+  options.shift = shift;
+  return options;
+}
+
+// Signed SHIFT at both ends of the readout range
+void test_signed_shift() {
+  check_eq((vrdacc(0, 0, shifted(kFloor, 0, -1)).instr >> 15) & 0x3f, 0x3f, "SHIFT -1 encoding");
+  check_eq((vrdacc(0, 0, shifted(kFloor, 0, -32)).instr >> 15) & 0x3f, 0x20, "SHIFT -32 encoding");
+
+  // Q31 at n = 0: the product itself, saturated or wrapped
+  for (int rnd = 0; rnd < 4; ++rnd) {
+    for (int sat = 0; sat < 2; ++sat) {
+      Model model;
+      model.set_vreg(1, 0, 3);
+      model.set_vreg(1, 1, static_cast<uint32_t>(-7));
+      model.set_vreg(1, 2, 0x7fffffff);
+      model.set_vreg(1, 3, 0x80000003);
+      const std::string at = " rnd " + std::to_string(rnd) + " sat " + std::to_string(sat);
+      run(model, {setvl(4), vmul(2, 1, 0, kSrcScalar, 5, shifted(rnd, sat, -31)),
+                  vmacs(0, 1, 0, 1, kSrcScalar, 2), vrdacc(3, 1, shifted(rnd, sat, -31))});
+      check_eq(model.vreg(2, 0), 15, "q31 n 0 vmul" + at);
+      check_eq(model.vreg(2, 1), static_cast<uint32_t>(-35), "q31 n 0 vmul negative" + at);
+      check_eq(model.vreg(2, 2), sat ? 0x7fffffff : 0x7ffffffb, "q31 n 0 vmul above" + at);
+      check_eq(model.vreg(2, 3), sat ? 0x80000000 : 0x8000000f, "q31 n 0 vmul below" + at);
+      check_eq(model.vreg(3, 2), sat ? 0x7fffffff : 0xfffffffe, "q31 n 0 vrdacc" + at);
+      check_eq(model.vreg(3, 3), sat ? 0x80000000 : 6, "q31 n 0 vrdacc below" + at);
+      check_eq(model.flag_bits(), sat ? kFlagSaturation : 0, "q31 n 0 flag" + at);
+    }
+  }
+
+  // Q31 at n = 62: 2^62 is 1, and +-2^61 and 3 * 2^61 are ties
+  {
+    const int32_t plus_half[] = {0, 1, 0, 0};
+    const int32_t minus_half[] = {-1, 0, 0, 0};
+    const int32_t three_halves[] = {1, 2, 2, 1};
+    for (int rnd = 0; rnd < 4; ++rnd) {
+      Model model;
+      model.set_vreg(1, 0, 0x80000000);
+      model.set_vreg(1, 1, 0xc0000000);
+      model.set_vreg(1, 2, 0x40000000);
+      MacOptions wb = shifted(rnd, 1, 31);
+      wb.wb = true;
+      run(model, {setvl(3), vmul(2, 1, 0, kSrcScalar, 0x80000000, shifted(rnd, 1, 31)),
+                  vmacs(0, 1, 0, 0, kSrcScalar, 0x80000000),
+                  vmac(3, 1, 0, 0, kSrcScalar, 0xc0000000, wb)});
+      const std::string at = " rnd " + std::to_string(rnd);
+      check_eq(model.vreg(2, 0), 1, "q31 n 62 vmul 2^62" + at);
+      check_eq(model.vreg(2, 1), static_cast<uint32_t>(plus_half[rnd]), "q31 n 62 tie +" + at);
+      check_eq(model.vreg(2, 2), static_cast<uint32_t>(minus_half[rnd]), "q31 n 62 tie -" + at);
+      check_eq(model.vreg(3, 0), static_cast<uint32_t>(three_halves[rnd]),
+               "q31 n 62 wb 3 * 2^61" + at);
+      check_eq(model.flag_bits(), 0, "q31 n 62 never saturates" + at);
+    }
+  }
+
+  // Q15 at n = 0 and n = 46, each half on its own
+  for (int rnd = 0; rnd < 4; ++rnd) {
+    for (int sat = 0; sat < 2; ++sat) {
+      Model model;
+      model.set_vreg(1, 0, 0x7fff0003);
+      model.set_vreg(1, 1, 0xc000fff9);
+      const std::string at = " rnd " + std::to_string(rnd) + " sat " + std::to_string(sat);
+      run(model, {setvl(2), vmul(2, 1, 0, kSrcScalar, 0x00020005, shifted(rnd, sat, -15, true)),
+                  vmacs(0, 1, 0, 2, kSrcScalar, 0x40004000, shifted(rnd, sat, -15, true)),
+                  vrdacc(3, 2, shifted(rnd, sat, 31, true))});
+      check_eq(model.vreg(2, 0), (sat ? 0x7fffu : 0xfffeu) << 16 | 15, "q15 n 0 vmul" + at);
+      check_eq(model.vreg(2, 1), 0x8000u << 16 | (0x10000 - 35),
+               "q15 n 0 vmul negative" + at);
+      // -2^28 in a half at n = 46 is -2^-18, which only floor takes to -1
+      const uint32_t minus = rnd == kFloor ? 0xffff : 0;
+      check_eq(model.vreg(3, 0), 0, "q15 n 46 positive halves" + at);
+      check_eq(model.vreg(3, 1), minus << 16 | minus, "q15 n 46 negative halves" + at);
+      check_eq(model.flag_bits(), sat ? kFlagSaturation : 0, "q15 n 0 flag" + at);
+    }
+  }
+}
+
+// A readout below n = 0 is rejected as a whole, other MAC forms ignore SHIFT
+void test_shift_rejections() {
+  MacOptions wb = shifted(kHalfEven, 1, -32);
+  wb.wb = true;
+  MacOptions q15_wb = shifted(kHalfEven, 1, -16, true);
+  q15_wb.wb = true;
+  MacOptions element = shifted(kHalfEven, 1, -32);
+  element.ar = 2;
+  element.postmod = true;
+  element.step = 4;
+  struct Case {
+    Command command;
+    bool rejected;
+    const char* name;
+  };
+  const Case cases[] = {
+      {vmul(5, 1, 1, kSrcVector, 0, shifted(kHalfEven, 1, -32)), true, "q31 VMUL at n -1"},
+      {vmul(5, 1, 1, kSrcElement, 0, element), true, "q31 VMUL at n -1 with post-modify"},
+      {vrdacc(5, 0, shifted(kFloor, 0, -32)), true, "q31 VRDACC at n -1"},
+      {vmac(5, 1, 1, 0, kSrcVector, 0, wb), true, "q31 VMAC WB at n -1"},
+      {vmsur(5, 1, 1, 1, 0, kSrcVector, 0, wb), true, "q31 VMSUR WB at n -1"},
+      {vmul(5, 1, 1, kSrcVector, 0, shifted(kFloor, 1, -16, true)), true, "q15 VMUL at n -1"},
+      {vrdacc(5, 0, shifted(kFloor, 1, -32, true)), true, "q15 VRDACC at n -17"},
+      {vmacs(5, 1, 1, 0, kSrcVector, 0, q15_wb), true, "q15 VMACS WB at n -1"},
+      {vmul(5, 1, 1, kSrcVector, 0, shifted(kFloor, 1, -15, true)), false, "q15 VMUL at n 0"},
+      {vmac(5, 1, 1, 0, kSrcVector, 0, shifted(kFloor, 1, -32)), false, "VMAC without WB"},
+      {vmacs(5, 1, 1, 0, kSrcVector, 0, shifted(kFloor, 1, -32, true)), false,
+       "q15 VMACS without WB"},
+      {valu(kVadd, 5, 1, 1, kSrcVector, 0, shifted(kFloor, 1, -32)), false, "VADD"},
+      {valu(kVshr, 5, 1, 1, kSrcVector, 0, shifted(kFloor, 1, -20, true)), false, "q15 VSHR"},
+  };
+  for (const Case& c : cases) {
+    Model model;
+    model.set_vreg(1, 0, 0x7fff7fff);
+    model.set_vreg(5, 0, 0x5a5a5a5a);
+    auto results = run(model, {setvl(1), vmacs(0, 1, 1, 0, kSrcScalar, 0x12345678), seta(2, 0x40),
+                               c.command, ret(7), geta(2)});
+    uint64_t low;
+    uint16_t high;
+    model.accumulator(0, 0, low, high);
+    const __int128 before = product(0x7fff7fff, 0x12345678);
+    const bool acc_kept = low == static_cast<uint64_t>(before) && high == 0;
+    check_eq(model.error_bits(), c.rejected ? kErrorUndefined : 0, std::string(c.name) + " error");
+    check_results(results, {7, 0x40}, c.name);
+    if (c.rejected) {
+      check_eq(model.vreg(5, 0), 0x5a5a5a5a, std::string(c.name) + " leaves VD");
+      check(acc_kept, std::string(c.name) + " leaves the accumulator");
+      check_eq(model.flag_bits(), 0, std::string(c.name) + " sets no flag");
+    }
+  }
+}
+
 void test_element_operand() {
   // a5 = 0x54: register VS2 + 1, element 20, read before VD changes
   Model model;
@@ -816,10 +947,52 @@ void test_directed() {
   test_store_same_word(find_program(programs, "store_same_word"));
 }
 
+// Readouts with a negative SHIFT in the random programs, by kind (VMUL, VRDACC, MAC form with
+// WB), rounding (0 to 3, 4 from MODE) and saturation (0, 1, 2 from MODE)
+struct ShiftDraws {
+  int negative[3][5][3] = {};
+  int lowest = 0;
+  int highest = 0;
+
+  void add(const Program& program) {
+    for (const Command& command : program.commands) {
+      const uint64_t word = command.instr;
+      const uint32_t func = (word >> 56) & 31;
+      const bool wb = (word >> 21) & 1;
+      if (((word >> 61) & 7) != kUnitMac) continue;
+      int kind = func == kVmul ? 0 : (func == kVrdacc ? 1 : 2);
+      if (kind == 2 && !(wb && func >= kVmac && func <= kVmsur)) continue;
+      const int shift = static_cast<int>((word >> 15) & 63) - ((word >> 20) & 1 ? 64 : 0);
+      const int fraction = (word >> 14) & 1 ? 15 : 31;
+      const int rnd = (word >> 27) & 1 ? static_cast<int>((word >> 25) & 3) : 4;
+      const int sat = (word >> 24) & 1 ? static_cast<int>((word >> 23) & 1) : 2;
+      if (shift < 0) ++negative[kind][rnd][sat];
+      lowest += fraction + shift == 0;
+      highest += shift == 31;
+    }
+  }
+
+  void check_all(const std::string& what) const {
+    const char* kinds[] = {"VMUL", "VRDACC", "WB"};
+    for (int kind = 0; kind < 3; ++kind) {
+      for (int rnd = 0; rnd < 5; ++rnd) {
+        for (int sat = 0; sat < 3; ++sat) {
+          check(negative[kind][rnd][sat] > 0,
+                what + " draws a negative SHIFT on " + kinds[kind] + " with rnd " +
+                    std::to_string(rnd) + " and sat " + std::to_string(sat));
+        }
+      }
+    }
+    check(lowest > 0 && highest > 0, what + " draws readouts at n = 0 and SHIFT 31");
+  }
+};
+
 void test_random() {
+  ShiftDraws draws;
   for (uint32_t seed = 1; seed <= 120; ++seed) {
     const Program first = random_program(seed, 300);
     const Program second = random_program(seed, 300);
+    draws.add(first);
     check_eq(first.commands.size(), second.commands.size(), "random is repeatable");
     check_eq(result_rule_break(first.commands, kResultSlots), first.commands.size(),
              first.name + " keeps the result-slot rule");
@@ -829,6 +1002,7 @@ void test_random() {
     check_eq(model.error_bits(), 0, "random seed " + std::to_string(seed) + " has no rejection");
     check(model.commits() >= first.commands.size(), "random commits");
   }
+  draws.check_all("random_program");
 }
 
 // The FIR against a direct double computation, with its data written for the SNR script
@@ -1062,6 +1236,8 @@ int main(int argc, char** argv) {
   test_accumulators();
   test_functions();
   test_product_shift();
+  test_signed_shift();
+  test_shift_rejections();
   test_element_operand();
   test_element_postmod();
   test_memory();

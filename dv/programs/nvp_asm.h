@@ -44,7 +44,7 @@ struct Fields {
   bool sat = false;
   bool postmod = false;
   bool wb = false;
-  uint32_t shift = 0;
+  int32_t shift = 0;  // -32 to 31
   bool q15 = false;
   uint32_t amode = 0;
   bool circ = false;
@@ -59,7 +59,8 @@ inline uint64_t encode(const Fields& f) {
   return put(f.unit, 61, 3) | put(f.func, 56, 5) | put(f.vd, 51, 5) | put(f.vs1, 46, 5) |
          put(f.vs2, 41, 5) | put(f.vs3, 36, 5) | put(f.ar, 33, 3) | put(f.acc, 30, 3) |
          put(f.src, 28, 2) | put(f.rnd_en, 27, 1) | put(f.rnd, 25, 2) | put(f.sat_en, 24, 1) |
-         put(f.sat, 23, 1) | put(f.postmod, 22, 1) | put(f.wb, 21, 1) | put(f.shift, 15, 6) |
+         put(f.sat, 23, 1) | put(f.postmod, 22, 1) | put(f.wb, 21, 1) |
+         put(static_cast<uint32_t>(f.shift), 15, 6) |
          put(f.q15, 14, 1) | put(f.amode, 12, 2) | put(f.circ, 11, 1) | put(f.log2n, 7, 4) |
          put(f.imm, 0, 7);
 }
@@ -131,7 +132,7 @@ struct MacOptions {
   int rnd = kModeRounding;
   int sat = -1;
   bool wb = false;
-  uint32_t shift = 0;
+  int32_t shift = 0;  // a readout needs 0 <= 31 + shift (Q31) or 15 + shift (Q15)
   bool q15 = false;
   uint32_t ar = 0;
   bool postmod = false;

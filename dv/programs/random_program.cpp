@@ -57,6 +57,7 @@ class Generator {
   void instruction(std::vector<Command>& out, bool in_loop);
   void mixed_instruction(std::vector<Command>& out, bool in_loop);
   void mac_instruction(std::vector<Command>& out);
+  int32_t readout_shift(uint32_t func, const MacOptions& options);
   void binary32_instruction(std::vector<Command>& out);
   void mode_change(std::vector<Command>& out);
   void trap_window(std::vector<Command>& out);
@@ -104,6 +105,20 @@ void Generator::new_buffer(int ar, std::vector<Command>& out) {
   out.push_back(seta(ar, pointer.addr));
 }
 
+// Mostly 0, often the -1 and -2 of Q2.30 and Q3.29 coefficients, then the whole legal range. A
+// readout never goes below n = 0, and other functions ignore SHIFT, so they get any value.
+int32_t Generator::readout_shift(uint32_t func, const MacOptions& options) {
+  const bool readout =
+      func == kVmul || func == kVrdacc || (options.wb && func >= kVmac && func <= kVmsur);
+  const int32_t lowest = readout ? -(options.q15 ? 15 : 31) : -32;
+  const uint32_t pick = below(100);
+  if (pick < 50) return 0;
+  if (pick < 65) return -1 - static_cast<int32_t>(below(2));
+  if (pick < 75) return static_cast<int32_t>(below(8));
+  if (pick < 80) return chance(50) ? lowest : 31;
+  return lowest + static_cast<int32_t>(below(static_cast<uint32_t>(32 - lowest)));
+}
+
 void Generator::mac_instruction(std::vector<Command>& out) {
   static const uint32_t functions[] = {kVmul, kVmac, kVmsu, kVmacs, kVmacr, kVmsur, kVrdacc,
                                        kVadd, kVsub, kVshl, kVshr,  kVseq,  kVslt,  kVsle,
@@ -114,7 +129,7 @@ void Generator::mac_instruction(std::vector<Command>& out) {
   if (chance(60)) options.rnd = static_cast<int>(below(4));
   if (chance(60)) options.sat = static_cast<int>(below(2));
   options.wb = chance(50);
-  options.shift = chance(70) ? 0 : below(chance(50) ? 8 : 64);
+  options.shift = readout_shift(func, options);
   options.ar = below(kAregs);
   uint32_t src = below(3);
   if (func == kVabs || func == kVrdacc) src = kSrcVector;
