@@ -907,6 +907,23 @@ void test_directed() {
       check_results(results, expected, program.name);
     }
     if (program.name == "loop_counts") check_results(results, {3, 65535, 6, 6, 9}, program.name);
+    if (program.name == "readout_shift_q31" || program.name == "readout_shift_q15") {
+      check_eq(model.error_bits(), 0, program.name + " has no rejection");
+    }
+    if (program.name == "readout_shift_rejected") {
+      check_eq(model.error_bits(), kErrorUndefined, program.name + " error bits");
+      check_eq(model.flag_bits(), 0, program.name + " flags");
+      check_results(results, {4, 8, 12, 0x44}, program.name);
+      int kept = 0;
+      int targets = 0;
+      for (const VregInit& init : program.vreg_init) {
+        if (init.reg < 8 || init.reg > 15) continue;
+        ++targets;
+        kept += model.vreg(static_cast<int>(init.reg), static_cast<int>(init.elem)) == init.value;
+      }
+      check_eq(kept, 8 * kElems, program.name + " leaves v8 to v15");
+      check_eq(targets, 8 * kElems, program.name + " initializes v8 to v15");
+    }
     if (program.name == "loop_body_64") {
       check_results(results, {63, 126, 189, 189 + 248, 189 + 2 * 248, 189 + 3 * 248,
                               189 + 4 * 248},

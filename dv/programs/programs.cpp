@@ -103,6 +103,162 @@ bool returns_element(const Command& command) {
          field(command.instr, 28, 2) < 2 && field(command.instr, 12, 2) != 3;
 }
 
+// Readouts at n = 0 and at the largest n, each with its own rounding and saturation, then with
+// both from MODE. SHIFT -1 and -2 are the readouts of Q2.30 and Q3.29 coefficients.
+Program readout_shift(bool q15) {
+  Program p = make(q15 ? "readout_shift_q15" : "readout_shift_q31");
+  set_register(p, 1, q15 ? q15_edges() : q31_edges());
+  set_register(p, 2, random_values(q15 ? 72 : 71));
+  set_register(p, 3, random_values(q15 ? 74 : 73));
+  const int32_t fraction = q15 ? 15 : 31;
+  const uint32_t small = q15 ? pair(2, 5) : 5u;
+  const uint32_t minus_one = q15 ? pair(0x8000, 0x8000) : 0x80000000u;
+  const uint32_t half = q15 ? pair(0x4000, 0x4000) : 0x40000000u;
+  auto& c = p.commands;
+  auto store = [&c] { c.push_back(vst(8, 1, kUnitStride, false, true, 256)); };
+  c.push_back(setvl(64));
+  c.push_back(seta(1, 0x8000));
+
+  for (int rnd = 0; rnd < 4; ++rnd) {
+    for (int sat = 0; sat < 2; ++sat) {
+      for (int32_t shift : {-fraction, 31}) {
+        MacOptions o;
+        o.rnd = rnd;
+        o.sat = sat;
+        o.q15 = q15;
+        o.shift = shift;
+        MacOptions wb = o;
+        wb.wb = true;
+        c.push_back(vmul(8, 1, 0, kSrcScalar, small, o));
+        store();
+        c.push_back(vmul(8, 1, 2, kSrcVector, 0, o));
+        store();
+        c.push_back(vmul(8, 1, 0, kSrcScalar, minus_one, o));
+        store();
+        c.push_back(vmacs(0, 1, 0, 1, kSrcScalar, minus_one));
+        c.push_back(vrdacc(8, 1, o));
+        store();
+        c.push_back(vmac(8, 2, 3, 1, kSrcVector, 0, wb));
+        store();
+        c.push_back(vmsu(8, 1, 0, 1, kSrcScalar, half, wb));
+        store();
+        c.push_back(vmacr(8, 1, 0, 2, 1, kSrcScalar, half, wb));
+        store();
+      }
+      for (int32_t shift : {-1, -2}) {
+        MacOptions o;
+        o.rnd = rnd;
+        o.sat = sat;
+        o.q15 = q15;
+        o.shift = shift;
+        c.push_back(vmul(8, 1, 2, kSrcVector, 0, o));
+        store();
+      }
+    }
+  }
+
+  for (int rnd = 0; rnd < 4; ++rnd) {
+    for (int sat = 0; sat < 2; ++sat) {
+      c.push_back(setmode(mode_bits(static_cast<uint32_t>(rnd), sat)));
+      for (int32_t shift : {-fraction, 31}) {
+        MacOptions from_mode;
+        from_mode.q15 = q15;
+        from_mode.shift = shift;
+        c.push_back(vmul(8, 1, 0, kSrcScalar, minus_one, from_mode));
+        store();
+        c.push_back(vrdacc(8, 1, from_mode));
+        store();
+      }
+    }
+  }
+  c.push_back(setmode(mode_bits(kHalfEven, true)));
+  return p;
+}
+
+// Readouts below n = 0 are rejected as a whole: v8 to v15 keep their values, the accumulators,
+// FLAGS and a2 are left alone, and a body around one keeps its length. Every legal readout here
+// has saturation off, so a stray saturation flag would show at the end.
+Program readout_shift_rejected() {
+  Program p = make("readout_shift_rejected");
+  set_register(p, 1, q31_edges());
+  set_register(p, 2, random_values(75));
+  for (uint32_t reg = 8; reg < 16; ++reg) set_register(p, reg, random_values(60 + reg));
+  auto options = [](int32_t shift, bool q15, bool wb) {
+    MacOptions o;
+    o.rnd = kHalfUp;
+    o.sat = 1;
+    o.q15 = q15;
+    o.shift = shift;
+    o.wb = wb;
+    return o;
+  };
+  MacOptions element = options(-32, false, false);
+  element.ar = 2;
+  element.postmod = true;
+  element.circ = true;
+  element.step = 4;
+
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(setmode(mode_bits(kHalfEven, true)));
+  c.push_back(setab(2, 0x40, 0x40));
+  c.push_back(seta(2, 0x44));
+  MacOptions q15;
+  q15.q15 = true;
+  c.push_back(vmacs(0, 1, 2, 0, kSrcVector));
+  c.push_back(vmacs(0, 2, 1, 1, kSrcVector, 0, q15));
+
+  // Q31 at n = -1
+  c.push_back(vmul(8, 1, 2, kSrcVector, 0, options(-32, false, false)));
+  c.push_back(vmul(9, 1, 2, kSrcElement, 0, element));
+  c.push_back(vrdacc(10, 0, options(-32, false, false)));
+  c.push_back(vmac(11, 1, 2, 0, kSrcVector, 0, options(-32, false, true)));
+  c.push_back(vmsu(12, 1, 1, 0, kSrcVector, 0, options(-32, false, true)));
+  c.push_back(vmacs(13, 2, 2, 0, kSrcVector, 0, options(-32, false, true)));
+  c.push_back(vmacr(14, 1, 2, 1, 0, kSrcVector, 0, options(-32, false, true)));
+  c.push_back(vmsur(15, 1, 2, 1, 0, kSrcVector, 0, options(-32, false, true)));
+
+  // Q15 at n = -1 and below
+  c.push_back(vmul(8, 1, 2, kSrcVector, 0, options(-16, true, false)));
+  c.push_back(vrdacc(10, 1, options(-32, true, false)));
+  c.push_back(vmac(11, 1, 2, 1, kSrcVector, 0, options(-16, true, true)));
+  c.push_back(vmsur(15, 1, 2, 1, 1, kSrcVector, 0, options(-20, true, true)));
+
+  // Inside a body
+  c.push_back(seta(3, 0));
+  c.push_back(loop(3, 3));
+  c.push_back(adda(3, 4));
+  c.push_back(vrdacc(12, 0, options(-32, false, false)));
+  c.push_back(geta(3));
+  c.push_back(geta(2));
+
+  // SHIFT is not checked where nothing is read out
+  MacOptions raw;
+  raw.rnd = kFloor;
+  raw.sat = 0;
+  MacOptions ignored = raw;
+  ignored.shift = -32;
+  MacOptions ignored_q15 = ignored;
+  ignored_q15.q15 = true;
+  c.push_back(vmac(0, 1, 2, 2, kSrcVector, 0, ignored));
+  c.push_back(vmacs(0, 1, 2, 3, kSrcVector, 0, ignored_q15));
+  c.push_back(valu(kVadd, 16, 1, 2, kSrcVector, 0, ignored));
+  c.push_back(valu(kVshr, 17, 1, 2, kSrcVector, 0, ignored_q15));
+
+  // Every accumulator bit, read at n = 0, 31 and 62 (Q31) and 0, 15 and 31 (Q15)
+  uint32_t reg = 18;
+  for (uint32_t acc = 0; acc < 4; ++acc) {
+    const bool half_pairs = acc % 2 == 1;
+    for (int32_t shift : {half_pairs ? -15 : -31, 0, half_pairs ? 16 : 31}) {
+      MacOptions o = raw;
+      o.q15 = half_pairs;
+      o.shift = shift;
+      c.push_back(vrdacc(reg++, acc, o));
+    }
+  }
+  return p;
+}
+
 }  // namespace
 
 std::vector<uint32_t> result_counts(const std::vector<Command>& commands) {
@@ -973,6 +1129,9 @@ std::vector<Program> directed_programs() {
     programs.push_back(p);
   }
 
+  programs.push_back(readout_shift(false));
+  programs.push_back(readout_shift(true));
+  programs.push_back(readout_shift_rejected());
   return programs;
 }
 

@@ -100,6 +100,9 @@ constexpr const char* kDirectedPrograms[] = {
     "kernel_twice",
     "setvl_in_flight",
     "store_same_word",
+    "readout_shift_q31",
+    "readout_shift_q15",
+    "readout_shift_rejected",
 };
 std::vector<Program> directed_programs();
 

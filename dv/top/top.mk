@@ -8,7 +8,7 @@ TOP_TESTS := fir biquad \
   postmod_commit rounding_q31 rounding_q15 mac_functions_q31 mac_functions_q15 \
   chain_load_mac chain_load_mac_vl20 loops_in_row_kernel_twice rejected_commands \
   geta_ret lsu_modes mac_element_postmod loop_rejected_in_body kernel_twice \
-  setvl_in_flight store_same_word \
+  setvl_in_flight store_same_word readout_shift_q31 readout_shift_q15 readout_shift_rejected \
   random_1 random_2 random_3 random_4 random_5 random_6 \
   reset_mid reset_mid_fir reset_first \
   fp_chain fp_modes_in_flight fp_element_operand fp_special_values fp_beside_mac fp_corners \
