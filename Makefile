@@ -125,9 +125,9 @@ biquad-accuracy:
 	  cat $(TOP_BUILD)/biquad_accuracy.log; \
 	  if [ $$rc -eq 0 ]; then echo "PASS biquad-accuracy"; else echo "FAIL biquad-accuracy"; exit 1; fi
 
-# The same for the Q2.30 equalizer kernel (written by the top-level biquad_eq case)
+# The same for the equalizer kernel (written by the top-level biquad_eq case)
 biquad-eq-accuracy:
-	@$(PYTHON) dv/programs/biquad_accuracy.py $(TOP_BUILD) --prefix biquad_eq --coefficient-fraction 30 \
+	@$(PYTHON) dv/programs/biquad_accuracy.py $(TOP_BUILD) --prefix biquad_eq \
 	  > $(TOP_BUILD)/biquad_eq_accuracy.log 2>&1; rc=$$?; \
 	  cat $(TOP_BUILD)/biquad_eq_accuracy.log; \
 	  if [ $$rc -eq 0 ]; then echo "PASS biquad-eq-accuracy"; else echo "FAIL biquad-eq-accuracy"; exit 1; fi

@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <string>
+#include <vector>
 
 #include "biquad_eq.h"
 #include "nvp_model.h"
@@ -25,11 +26,11 @@ void check(bool ok, const std::string& what) {
   }
 }
 
-// Half-even right shift by 31, saturated to Q31
-int32_t readout(__int128 value) {
-  __int128 quotient = value >> 31;
-  const __int128 remainder = value - (quotient << 31);
-  const __int128 half = __int128{1} << 30;
+// Half-even right shift by n, saturated to Q31
+int32_t readout(__int128 value, int n) {
+  __int128 quotient = value >> n;
+  const __int128 remainder = value - (quotient << n);
+  const __int128 half = __int128{1} << (n - 1);
   if (remainder > half || (remainder == half && (quotient & 1))) ++quotient;
   if (quotient > INT32_MAX) return INT32_MAX;
   if (quotient < INT32_MIN) return INT32_MIN;
@@ -65,11 +66,12 @@ void test_shapes() {
   check(magnitude(c, kEqSampleRate / 2) < 1e-9, "low-pass gain at Nyquist");
 }
 
-// The program's output block and final states against the same DF2T sums done in integers,
-// each rounded once to Q31 with the coefficient counted at 2^-30
+// The program's output block and final states against the same DF2T sums done in integers.
+// With f fraction bits in the section, every term sits at 2^(31 + f), y is rounded once to Q31
+// and s1 and s2 once to f fraction bits.
 void test_kernel(uint32_t seed, const std::string& folder) {
   const BiquadData data = biquad_eq_data(seed);
-  const Program program = biquad_eq_q230(data);
+  const Program program = biquad_eq(data);
   Model model;
   load_image(model, program);
   for (const Command& command : program.commands) model.push(command);
@@ -80,7 +82,13 @@ void test_kernel(uint32_t seed, const std::string& folder) {
   check(!model.trapped() && model.error_bits() == 0, name + " runs");
 
   int wide = 0;
+  int beyond_two = 0;
   int mismatches = 0;
+  int macs = 0;
+  for (const Command& command : program.commands) macs += (command.instr >> 61) == 1;
+  check(macs == 5 * 2 * 3, name + " has five MACs per sample in each of its three section loops");
+  check(data.fractions == std::vector<int>(kEqFractions, kEqFractions + kBiquadSections),
+        name + " keeps the section formats");
   for (int channel = 0; channel < kBiquadChannels; ++channel) {
     auto coefficient = [&](int section, int k) -> __int128 {
       return data.coefficients[(section * 5 + k) * kBiquadChannels + channel];
@@ -90,18 +98,23 @@ void test_kernel(uint32_t seed, const std::string& folder) {
       for (int k = 0; k < 2; ++k) {
         state[section][k] = data.state[(section * 2 + k) * kBiquadChannels + channel];
       }
-      wide += std::abs(static_cast<double>(coefficient(section, 3))) >=
-              double(1u << kEqCoefficientFraction);
+      const double unit = std::ldexp(1.0, data.fractions[section]);
+      wide += std::fabs(static_cast<double>(coefficient(section, 3))) >= unit;
+      for (int k = 0; k < 5; ++k) {
+        beyond_two += std::fabs(static_cast<double>(coefficient(section, k))) >= 2 * unit;
+      }
     }
     for (int n = 0; n < kBiquadSamples; ++n) {
       int32_t x = data.input[n * kBiquadChannels + channel];
       for (int section = 0; section < kBiquadSections; ++section) {
         int32_t& s1 = state[section][0];
         int32_t& s2 = state[section][1];
-        const int32_t y = readout((__int128{s1} << 31) + 2 * coefficient(section, 0) * x);
-        s1 = readout((__int128{s2} << 31) + 2 * coefficient(section, 1) * x -
-                     2 * coefficient(section, 3) * y);
-        s2 = readout(2 * coefficient(section, 2) * x - 2 * coefficient(section, 4) * y);
+        const int fraction = data.fractions[section];
+        const int32_t y =
+            readout((__int128{s1} << 31) + coefficient(section, 0) * x, fraction);
+        s1 = readout((__int128{s2} << 31) + coefficient(section, 1) * x -
+                         coefficient(section, 3) * y, 31);
+        s2 = readout(coefficient(section, 2) * x - coefficient(section, 4) * y, 31);
         x = y;
       }
       mismatches += static_cast<int32_t>(model.tcm(biquad_output_word(n, channel))) != x;
@@ -116,6 +129,15 @@ void test_kernel(uint32_t seed, const std::string& folder) {
   check(mismatches == 0, name + " output and states equal the integer DF2T (" +
                              std::to_string(mismatches) + " differ)");
   check(wide > kBiquadChannels, name + " has sections with |a1| of 1 or more");
+  check(beyond_two > 0, name + " has Q3.29 coefficients of 2 or more");
+
+  // Channel 0 has the high shelf at +12 dB, read back from its quantized coefficients
+  double shelf[5];
+  for (int k = 0; k < 5; ++k) {
+    shelf[k] = data.coefficients[(6 * 5 + k) * kBiquadChannels] / std::ldexp(1.0, kEqFractions[6]);
+  }
+  check(20 * std::log10(magnitude(shelf, kEqSampleRate / 2)) > 11.99,
+        name + " high shelf of channel 0 boosts by 12 dB");
   if (seed == 1) {
     write_biquad_files(folder, "biquad_eq", data, [&model](uint32_t word) { return model.tcm(word); });
   }

@@ -105,6 +105,7 @@ BiquadData biquad_data(uint32_t seed) {
     }
   }
   for (double value : state) data.state.push_back(to_q31(value));
+  data.fractions.assign(kBiquadSections, 31);
   return data;
 }
 
@@ -115,9 +116,13 @@ BiquadData biquad_data(uint32_t seed) {
 // b2 in class 1, y and s1 in class 2, a1, a2 and s2 in class 3), and each store reads the
 // previous sample's y while the younger MACs of this sample run. That store is one sample
 // late, so a1 starts one vector before the block, where the first store of a section lands.
-Program biquad_q31(const BiquadData& data) {
+//
+// With f coefficient fraction bits every product and the state term of VMACR sit at 2^(31 + f)
+// in the accumulator. y reads out to Q31 with SHIFT f - 31, and s1 and s2 keep f fraction
+// bits with SHIFT 0, so a section's states share its coefficient format.
+Program biquad_cascade(const std::string& name, const BiquadData& data) {
   Program p;
-  p.name = "biquad_q31";
+  p.name = name;
   const uint32_t vector_words = kBiquadChannels;
   for (uint32_t i = 0; i < data.coefficients.size(); ++i) {
     p.tcm_init.push_back({kBiquadCoefficientBase / 4 + i,
@@ -134,8 +139,6 @@ Program biquad_q31(const BiquadData& data) {
   const uint32_t y_regs[2] = {2, 6};
   const uint32_t b0 = 9, b1 = 13, b2 = 17, a1 = 11, a2 = 15, s1 = 10, s2 = 19;
   const int32_t step = static_cast<int32_t>(vector_words * 4);
-  MacOptions write_back;
-  write_back.wb = true;
 
   auto& c = p.commands;
   c.push_back(setvl(64));
@@ -144,34 +147,50 @@ Program biquad_q31(const BiquadData& data) {
   c.push_back(seta(3, kBiquadStateBase));
   c.push_back(seta(4, kBiquadStateBase));
 
-  c.push_back(loop(kBiquadSections, 28));
-  for (uint32_t reg : {b0, b1, b2, a1, a2}) c.push_back(vld(reg, 2, kUnitStride, false, true, step));
-  c.push_back(vld(s1, 3, kUnitStride, false, true, step));
-  c.push_back(vld(s2, 3, kUnitStride, false, true, step));
-  c.push_back(seta(0, kBiquadBlockBase));
-  c.push_back(seta(1, kBiquadBlockBase - step));
-  c.push_back(vld(x_regs[0], 0, kUnitStride, false, true, step));
+  for (int first = 0; first < kBiquadSections;) {
+    const int fraction = data.fractions[first];
+    int count = 1;
+    while (first + count < kBiquadSections && data.fractions[first + count] == fraction) ++count;
+    first += count;
+    MacOptions output;
+    output.wb = true;
+    output.shift = fraction - 31;
+    MacOptions state;
+    state.wb = true;
 
-  // y = b0 x + s1, s1 = s2 + b1 x - a1 y, s2 = b2 x - a2 y
-  // The last pass loads the vector after the block, which is never used.
-  c.push_back(loop(kBiquadSamples / 2, 14));
-  for (int half = 0; half < 2; ++half) {
-    const uint32_t x = x_regs[half];
-    const uint32_t y = y_regs[half];
-    c.push_back(vmacr(y, x, b0, s1, 0, kSrcVector, 0, write_back));
-    c.push_back(vst(y_regs[1 - half], 1, kUnitStride, false, true, step));
-    c.push_back(vmacr(0, x, b1, s2, 0, kSrcVector));
-    c.push_back(vmsu(s1, y, a1, 0, kSrcVector, 0, write_back));
-    c.push_back(vld(x_regs[1 - half], 0, kUnitStride, false, true, step));
-    c.push_back(vmacs(0, x, b2, 0, kSrcVector));
-    c.push_back(vmsu(s2, y, a2, 0, kSrcVector, 0, write_back));
+    c.push_back(loop(static_cast<uint32_t>(count), 28));
+    for (uint32_t reg : {b0, b1, b2, a1, a2}) {
+      c.push_back(vld(reg, 2, kUnitStride, false, true, step));
+    }
+    c.push_back(vld(s1, 3, kUnitStride, false, true, step));
+    c.push_back(vld(s2, 3, kUnitStride, false, true, step));
+    c.push_back(seta(0, kBiquadBlockBase));
+    c.push_back(seta(1, kBiquadBlockBase - step));
+    c.push_back(vld(x_regs[0], 0, kUnitStride, false, true, step));
+
+    // y = b0 x + s1, s1 = s2 + b1 x - a1 y, s2 = b2 x - a2 y
+    // The last pass loads the vector after the block, which is never used.
+    c.push_back(loop(kBiquadSamples / 2, 14));
+    for (int half = 0; half < 2; ++half) {
+      const uint32_t x = x_regs[half];
+      const uint32_t y = y_regs[half];
+      c.push_back(vmacr(y, x, b0, s1, 0, kSrcVector, 0, output));
+      c.push_back(vst(y_regs[1 - half], 1, kUnitStride, false, true, step));
+      c.push_back(vmacr(0, x, b1, s2, 0, kSrcVector));
+      c.push_back(vmsu(s1, y, a1, 0, kSrcVector, 0, state));
+      c.push_back(vld(x_regs[1 - half], 0, kUnitStride, false, true, step));
+      c.push_back(vmacs(0, x, b2, 0, kSrcVector));
+      c.push_back(vmsu(s2, y, a2, 0, kSrcVector, 0, state));
+    }
+    c.push_back(vst(y_regs[1], 1, kUnitStride, false, true, step));
+
+    c.push_back(vst(s1, 4, kUnitStride, false, true, step));
+    c.push_back(vst(s2, 4, kUnitStride, false, true, step));
   }
-  c.push_back(vst(y_regs[1], 1, kUnitStride, false, true, step));
-
-  c.push_back(vst(s1, 4, kUnitStride, false, true, step));
-  c.push_back(vst(s2, 4, kUnitStride, false, true, step));
   return p;
 }
+
+Program biquad_q31(const BiquadData& data) { return biquad_cascade("biquad_q31", data); }
 
 void write_biquad_files(const std::string& folder, const BiquadData& data,
                         const std::function<uint32_t(uint32_t)>& read_word) {
@@ -184,6 +203,11 @@ void write_biquad_files(const std::string& folder, const std::string& prefix,
   auto write = [](std::ofstream& file, int32_t value, bool last) {
     file << value << (last ? "\n" : " ");
   };
+
+  std::ofstream fractions(folder + "/" + prefix + "_fractions.txt");
+  for (int section = 0; section < kBiquadSections; ++section) {
+    fractions << data.fractions[section] << (section + 1 == kBiquadSections ? "\n" : " ");
+  }
 
   // Rows are channels: eight sections of b0 b1 b2 a1 a2, then eight of s1 s2
   std::ofstream sections(folder + "/" + prefix + "_sections.txt");

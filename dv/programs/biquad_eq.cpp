@@ -1,4 +1,4 @@
-// Equalizer biquad cascade with Q2.30 coefficients, its data and kernel
+// Equalizer biquad cascade, its data and kernel
 #include "biquad_eq.h"
 
 #include <algorithm>
@@ -8,18 +8,18 @@
 #include <stdexcept>
 #include <vector>
 
-#include "nvp_asm.h"
-
 namespace nvp {
 
 namespace {
 
 constexpr double kPi = 3.14159265358979323846;
 constexpr double kQ31 = 2147483648.0;
-constexpr double kQ230 = double(1u << kEqCoefficientFraction);
 
-// Every value of the cascade (input, section outputs and states) peaks at this level
+// Every value of the cascade peaks at this fraction of the range of its own format: input and
+// section outputs of Q31, states of their section's format
 constexpr double kPeakLevel = 0.5;
+
+double scale_of(int fraction) { return std::ldexp(1.0, fraction); }
 
 int32_t to_fixed(double value, double scale, const char* what) {
   const double scaled = std::nearbyint(value * scale);
@@ -30,7 +30,8 @@ int32_t to_fixed(double value, double scale, const char* what) {
 using Coefficients = std::array<double, 5>;
 
 // Runs one channel's cascade in double precision over x in place, from and back into state
-// (s1 and s2 per section). Returns the largest magnitude of any sample, output or state.
+// (s1 and s2 per section). Returns the largest magnitude of any sample or output, and of any
+// state relative to the range of its format.
 double run_cascade(const std::vector<Coefficients>& sections, std::vector<double>& x,
                    std::vector<double>& state) {
   double peak = 0;
@@ -38,13 +39,14 @@ double run_cascade(const std::vector<Coefficients>& sections, std::vector<double
     peak = std::max(peak, std::fabs(sample));
     for (size_t k = 0; k < sections.size(); ++k) {
       const Coefficients& c = sections[k];
+      const double range = scale_of(31 - kEqFractions[k]);
       double& s1 = state[2 * k];
       double& s2 = state[2 * k + 1];
       const double y = c[0] * sample + s1;
       s1 = c[1] * sample - c[3] * y + s2;
       s2 = c[2] * sample - c[4] * y;
       sample = y;
-      peak = std::max({peak, std::fabs(y), std::fabs(s1), std::fabs(s2)});
+      peak = std::max({peak, std::fabs(y), std::fabs(s1) / range, std::fabs(s2) / range});
     }
   }
   return peak;
@@ -123,9 +125,8 @@ BiquadData biquad_eq_data(uint32_t seed) {
     return low * std::pow(high / low, uniform(0, 1));
   };
 
-  // Frequencies in Hz, gains in dB, Q (slope for the shelves). A high shelf that boosts by
-  // more than about 4 dB at 4 kHz has b0 and b1 beyond Q2.30, so its boost stops at 3 dB.
-  auto draw = [&](int section) -> EqSection {
+  // Frequencies in Hz, gains in dB, Q (slope for the shelves)
+  auto draw = [&](int channel, int section) -> EqSection {
     switch (section) {
       case 0:
         return {EqShape::kHighPass, logarithmic(20, 40), 0, uniform(0.5, 0.9)};
@@ -140,7 +141,8 @@ BiquadData biquad_eq_data(uint32_t seed) {
       case 5:
         return {EqShape::kPeaking, logarithmic(2500, 8000), uniform(-9, 9), uniform(0.5, 4)};
       case 6:
-        return {EqShape::kHighShelf, logarithmic(4000, 12000), uniform(-9, 3), uniform(0.5, 1)};
+        if (channel == 0) return {EqShape::kHighShelf, 6000, 12, 1};
+        return {EqShape::kHighShelf, logarithmic(6000, 12000), uniform(-9, 12), uniform(0.5, 1)};
       default:
         return {EqShape::kLowPass, logarithmic(16000, 20000), 0, uniform(0.5, 0.9)};
     }
@@ -151,18 +153,20 @@ BiquadData biquad_eq_data(uint32_t seed) {
   std::vector<int32_t> fixed(kBiquadSections * 5 * kBiquadChannels);
   for (int channel = 0; channel < kBiquadChannels; ++channel) {
     for (int section = 0; section < kBiquadSections; ++section) {
+      const double scale = scale_of(kEqFractions[section]);
       double exact[5];
-      eq_coefficients(draw(section), exact);
+      eq_coefficients(draw(channel, section), exact);
       Coefficients quantized;
       for (int k = 0; k < 5; ++k) {
-        const int32_t value = to_fixed(exact[k], kQ230, "EQ coefficient outside Q2.30");
+        const int32_t value = to_fixed(exact[k], scale, "EQ coefficient outside its format");
         fixed[(section * 5 + k) * kBiquadChannels + channel] = value;
-        quantized[k] = value / kQ230;
+        quantized[k] = value / scale;
       }
       channels[channel].push_back(quantized);
     }
   }
   data.coefficients = fixed;
+  data.fractions.assign(kEqFractions, kEqFractions + kBiquadSections);
 
   // Noise and a tone between 40 Hz and 4 kHz per channel, scaled so that the block before ours
   // and ours together peak at kPeakLevel. That earlier block, run from rest, gives the states.
@@ -191,75 +195,13 @@ BiquadData biquad_eq_data(uint32_t seed) {
     std::fill(state.begin(), state.end(), 0.0);
     run_cascade(channels[channel], earlier, state);
     for (int k = 0; k < 2 * kBiquadSections; ++k) {
-      data.state[k * kBiquadChannels + channel] = to_fixed(state[k], kQ31, "EQ state outside Q31");
+      data.state[k * kBiquadChannels + channel] =
+          to_fixed(state[k], scale_of(kEqFractions[k / 2]), "EQ state outside its format");
     }
   }
   return data;
 }
 
-// The same loop structure and register banks as biquad_q31. The readout shift can only shift
-// right, so it cannot undo the factor of one half that a Q2.30 coefficient puts into the
-// accumulator. Each product is therefore taken twice, which makes the accumulator the exact sum
-// at the Q31 product scale, and every readout then rounds once to Q31 with SHIFT 0.
-Program biquad_eq_q230(const BiquadData& data) {
-  Program p;
-  p.name = "biquad_eq_q230";
-  for (uint32_t i = 0; i < data.coefficients.size(); ++i) {
-    p.tcm_init.push_back({kBiquadCoefficientBase / 4 + i,
-                          static_cast<uint32_t>(data.coefficients[i])});
-  }
-  for (uint32_t i = 0; i < data.state.size(); ++i) {
-    p.tcm_init.push_back({kBiquadStateBase / 4 + i, static_cast<uint32_t>(data.state[i])});
-  }
-  for (uint32_t i = 0; i < data.input.size(); ++i) {
-    p.tcm_init.push_back({kBiquadBlockBase / 4 + i, static_cast<uint32_t>(data.input[i])});
-  }
-
-  const uint32_t x_regs[2] = {0, 4};
-  const uint32_t y_regs[2] = {2, 6};
-  const uint32_t b0 = 9, b1 = 13, b2 = 17, a1 = 11, a2 = 15, s1 = 10, s2 = 19;
-  const int32_t step = static_cast<int32_t>(kBiquadChannels * 4);
-  MacOptions write_back;
-  write_back.wb = true;
-
-  auto& c = p.commands;
-  c.push_back(setvl(64));
-  c.push_back(setmode(mode_bits(kHalfEven, true)));
-  c.push_back(seta(2, kBiquadCoefficientBase));
-  c.push_back(seta(3, kBiquadStateBase));
-  c.push_back(seta(4, kBiquadStateBase));
-
-  c.push_back(loop(kBiquadSections, 38));
-  for (uint32_t reg : {b0, b1, b2, a1, a2}) c.push_back(vld(reg, 2, kUnitStride, false, true, step));
-  c.push_back(vld(s1, 3, kUnitStride, false, true, step));
-  c.push_back(vld(s2, 3, kUnitStride, false, true, step));
-  c.push_back(seta(0, kBiquadBlockBase));
-  c.push_back(seta(1, kBiquadBlockBase - step));
-  c.push_back(vld(x_regs[0], 0, kUnitStride, false, true, step));
-
-  // y = b0 x + s1, s1 = s2 + b1 x - a1 y, s2 = b2 x - a2 y
-  c.push_back(loop(kBiquadSamples / 2, 24));
-  for (int half = 0; half < 2; ++half) {
-    const uint32_t x = x_regs[half];
-    const uint32_t y = y_regs[half];
-    c.push_back(vmacr(0, x, b0, s1, 0, kSrcVector));
-    c.push_back(vst(y_regs[1 - half], 1, kUnitStride, false, true, step));
-    c.push_back(vmac(y, x, b0, 0, kSrcVector, 0, write_back));
-    c.push_back(vmacr(0, x, b1, s2, 0, kSrcVector));
-    c.push_back(vmac(0, x, b1, 0, kSrcVector));
-    c.push_back(vmsu(0, y, a1, 0, kSrcVector));
-    c.push_back(vmsu(s1, y, a1, 0, kSrcVector, 0, write_back));
-    c.push_back(vld(x_regs[1 - half], 0, kUnitStride, false, true, step));
-    c.push_back(vmacs(0, x, b2, 0, kSrcVector));
-    c.push_back(vmac(0, x, b2, 0, kSrcVector));
-    c.push_back(vmsu(0, y, a2, 0, kSrcVector));
-    c.push_back(vmsu(s2, y, a2, 0, kSrcVector, 0, write_back));
-  }
-  c.push_back(vst(y_regs[1], 1, kUnitStride, false, true, step));
-
-  c.push_back(vst(s1, 4, kUnitStride, false, true, step));
-  c.push_back(vst(s2, 4, kUnitStride, false, true, step));
-  return p;
-}
+Program biquad_eq(const BiquadData& data) { return biquad_cascade("biquad_eq", data); }
 
 }  // namespace nvp

@@ -53,11 +53,14 @@ inline uint32_t fir_output_word(int sample, int channel) {
   return kFirOutputBase / 4 + sample * kFirChannels + channel;
 }
 
-// Q31 biquad cascade, eight DF2T sections on one 64-sample block of 64 channels, in place
+// Biquad cascade, eight DF2T sections on one 64-sample block of 64 channels, in place. Samples
+// are Q31, and each section keeps its coefficients and states with fractions[section] fraction
+// bits (31 throughout for the Q31 kernel).
 struct BiquadData {
   std::vector<int32_t> coefficients;  // [(section * 5 + k) * 64 + channel], b0 b1 b2 a1 a2
   std::vector<int32_t> state;         // [(section * 2 + k) * 64 + channel], s1 s2
   std::vector<int32_t> input;         // [sample * 64 + channel]
+  std::vector<int> fractions;         // [section]
 };
 
 constexpr int kBiquadSections = 8;
@@ -69,8 +72,10 @@ constexpr uint32_t kBiquadBlockBase = 0x08000;        // 64 vectors, with one ve
 
 BiquadData biquad_data(uint32_t seed);
 Program biquad_q31(const BiquadData& data);
-// Writes biquad_sections.txt, biquad_states.txt, biquad_input.txt and biquad_output.txt for
-// biquad_accuracy.py
+// The kernel of any BiquadData, one section loop per run of sections in the same format
+Program biquad_cascade(const std::string& name, const BiquadData& data);
+// Writes biquad_sections.txt, biquad_states.txt, biquad_fractions.txt, biquad_input.txt and
+// biquad_output.txt for biquad_accuracy.py
 void write_biquad_files(const std::string& folder, const BiquadData& data,
                         const std::function<uint32_t(uint32_t)>& read_word);
 inline uint32_t biquad_output_word(int sample, int channel) {

@@ -1,4 +1,4 @@
-// Top-level cases of the equalizer biquad kernel with Q2.30 coefficients
+// Top-level cases of the equalizer biquad kernel
 #include <cstdio>
 #include <string>
 
@@ -14,7 +14,7 @@ constexpr double kBiquadTarget = 0.85;
 bool biquad_eq(TopBench& bench, const Options& options) {
   start(bench);
   const nvp::BiquadData data = nvp::biquad_eq_data(options.seed);
-  const nvp::Program program = nvp::biquad_eq_q230(data);
+  const nvp::Program program = nvp::biquad_eq(data);
   bench.load(program, Traffic{}, true);
   const bool passed = bench.run(kCycleBound);
   nvp::write_biquad_files(results_folder(options), "biquad_eq", data,
@@ -29,7 +29,7 @@ bool biquad_eq(TopBench& bench, const Options& options) {
 void add_biquad_eq_cases(std::map<std::string, Case>& all) {
   all["biquad_eq"] = biquad_eq;
   all["biquad_eq_axi"] = [](TopBench& bench, const Options& options) {
-    const nvp::Program program = nvp::biquad_eq_q230(nvp::biquad_eq_data(options.seed));
+    const nvp::Program program = nvp::biquad_eq(nvp::biquad_eq_data(options.seed));
     return kernel_under_axi_writes(bench, options, program, kBiquadTarget);
   };
 }
