@@ -73,13 +73,14 @@ biquad              The eight-section Q31 biquad cascade end to end, bit-exact,
                     with its utilization
 biquad-accuracy     The biquad output against scipy.signal.sosfilt in double
                     precision, SNR and worst error
-biquad_eq           The eight-section equalizer cascade with Q2.30
-                    coefficients end to end, bit-exact, with its utilization
+biquad_eq           The eight-section equalizer cascade with Q2.30 and Q3.29
+                    sections end to end, bit-exact, with its utilization
 biquad-eq-accuracy  The equalizer output against scipy.signal.sosfilt in
                     double precision, SNR and worst error
 directed programs   Loops, counts, circular addressing, post-modify at commit,
                     rounding, chaining, rejected commands, results, SETVL in
-                    flight, stores to one word
+                    flight, stores to one word, readout shifts at both ends of
+                    their range and below it (see "Readout shift")
 random_1 to _6      Random legal programs with command and result backpressure
 reset_mid,          Reset alone in mid-traffic, then the program again
 reset_mid_fir
@@ -95,10 +96,14 @@ unit-trap_top       nvp_top: a protection fault and resume, an interrupt and a
                     hand-worked TCM contents and records
 model-test          The reference model against hand-worked values, trap records
                     and resume included, and its binary32 element operations
-                    against softfloatpy vectors made at test time. The
-                    equalizer program on three seeds against the same DF2T
-                    sums done in integers, and the cookbook shapes at DC, at
-                    their frequency and at Nyquist
+                    against softfloatpy vectors made at test time. Readouts
+                    at n = 0 and the largest n in both formats and the
+                    rejection below n = 0. The equalizer program on three
+                    seeds against the same DF2T sums done in integers, and
+                    the cookbook shapes at DC, at their frequency and at
+                    Nyquist. The random programs must draw negative shifts on
+                    every readout kind with every rounding and saturation
+                    choice, and never an undefined readout
 fp_chain,           binary32 instructions chained with loads, conversions, a
 fp_modes_in_flight, Q31 MAC and stores. FRM, FTZ and the trap enables changed
 fp_element_operand, with FMAs in flight, RND_EN, element operands with circular
@@ -124,7 +129,41 @@ mixed_1 to _4       Random programs that mix Q15, Q31 and binary32 with loads,
 =================== ============================================================
 
 The directed programs are the cases from ``loops_two_levels`` to
-``store_same_word`` in TOP_TESTS of ``dv/top/top.mk``.
+``readout_shift_rejected`` in TOP_TESTS of ``dv/top/top.mk``.
+
+Readout shift
+~~~~~~~~~~~~~
+
+A readout shifts right by n = F + SHIFT with a signed SHIFT, so n runs from 0
+to 62 in Q31 and from 0 to 46 in Q15, and a readout below 0 is an undefined
+encoding. Three directed cases cover this, each checked against the model at
+every commit and in the final registers, TCM, ERROR and FLAGS:
+
+========================== ================================================
+Case                       Readouts
+========================== ================================================
+``readout_shift_q31``      VMUL, VRDACC and VMAC, VMSU and VMACR with WB at
+                           n = 0 and n = 62, with every rounding mode and
+                           saturation on and off, then with both from MODE.
+                           VMUL at SHIFT -1 and -2 as well
+``readout_shift_q15``      The same at n = 0 and n = 46
+``readout_shift_rejected`` Readouts at n = -1 in Q31 and at n = -1 and below
+                           in Q15, one of each MAC form with WB, an element
+                           operand with post-modify and one inside a loop body
+========================== ================================================
+
+At n = 62 a Q31 product of 0x80000000 with 0x40000000 or 0xC0000000 is a tie,
+so the rounding modes differ there. An 80-bit accumulator shifted by 62 keeps
+18 bits, so nothing saturates at n = 62. A 40-bit Q15 half is far below 2^45,
+so at n = 46 floor gives -1 for a negative half and every other mode gives 0. In ``readout_shift_rejected`` every rejected
+command writes a register (v8 to v15) that holds its own random values, and
+the program later reads every accumulator at three shifts that together cover
+all 80 bits (Q31) or the 40 bits of each half (Q15). Its legal readouts run
+with saturation off, so FLAGS must stay 0, and ERROR must show UNDEFINED
+alone. GETA returns confirm that the element operand's post-modify did not
+happen and that the body kept its length. The case also has the MAC forms
+without WB, VADD and VSHR at SHIFT -32, which are legal because nothing is
+read out.
 
 Every top-level run also checks that each commit's tag is the next in age
 order after the previous one (the check restarts after a trap, an abort or a
@@ -188,72 +227,70 @@ Equalizer cascade
 ~~~~~~~~~~~~~~~~~
 
 Real equalizer sections at 48 kHz have ``a1`` near -2, and peaking, shelving
-and high-pass sections have ``b1`` there too. ``biquad_eq`` therefore stores
-every coefficient in Q2.30 (range [-2, 2), LSB 2^-30). States, samples and the
-output stay Q31. Every channel has the same eight shapes, with its own
-frequency, gain and Q drawn from the seed:
+and high-pass sections have ``b1`` there too, so ``biquad_eq`` cannot keep its
+coefficients in Q31. Each section has a format of its own instead, and its
+coefficients and both of its states use it. Samples and the output stay Q31.
+Every channel has the same eight shapes, with its own frequency, gain and Q
+drawn from the seed:
 
-======= ============= ================= ============ =============
-Section Shape         Frequency         Gain         Q or slope
-======= ============= ================= ============ =============
-0       High-pass     20 to 40 Hz       none         0.5 to 0.9
-1       Low shelf     60 to 200 Hz      -9 to 9 dB   0.5 to 1
-2       Peaking       30 to 120 Hz      -12 to 12 dB 0.7 to 3
-3       Peaking       150 to 600 Hz     -9 to 9 dB   0.5 to 4
-4       Peaking       600 to 2,500 Hz   -9 to 9 dB   0.5 to 4
-5       Peaking       2.5 to 8 kHz      -9 to 9 dB   0.5 to 4
-6       High shelf    4 to 12 kHz       -9 to 3 dB   0.5 to 1
-7       Low-pass      16 to 20 kHz      none         0.5 to 0.9
-======= ============= ================= ============ =============
+======= ============= ================= ============= ============ =======
+Section Shape         Frequency         Gain          Q or slope   Format
+======= ============= ================= ============= ============ =======
+0       High-pass     20 to 40 Hz       none          0.5 to 0.9   Q2.30
+1       Low shelf     60 to 200 Hz      -9 to 9 dB    0.5 to 1     Q2.30
+2       Peaking       30 to 120 Hz      -12 to 12 dB  0.7 to 3     Q2.30
+3       Peaking       150 to 600 Hz     -9 to 9 dB    0.5 to 4     Q2.30
+4       Peaking       600 to 2,500 Hz   -9 to 9 dB    0.5 to 4     Q2.30
+5       Peaking       2.5 to 8 kHz      -9 to 9 dB    0.5 to 4     Q2.30
+6       High shelf    6 to 12 kHz       -9 to 12 dB   0.5 to 1     Q3.29
+7       Low-pass      16 to 20 kHz      none          0.5 to 0.9   Q2.30
+======= ============= ================= ============= ============ =======
 
 biquad_eq.cpp computes them with the formulas of the audio EQ cookbook and
-rounds them to Q2.30. The boost of the high shelf stops at 3 dB, because a
-boost of more than about 4 dB at 4 kHz puts b0 and b1 beyond 2. Each channel's input
-is noise plus a tone, scaled so that the block before ours and ours together
-peak at 0.5 anywhere in the cascade (samples, section outputs and states). The
+rounds them to the section's format. A high shelf at +12 dB has ``b1`` near
+-3.4 at 6 kHz and slope 1, which is why it gets Q3.29 (range [-4, 4)). Below
+about 4.9 kHz the same boost would not fit there either. Channel 0 always has
+this largest shelf, so every seed runs it. Each channel's input is noise plus
+a tone, scaled so that the block before ours and ours together peak at half
+the range of each value's own format anywhere in the cascade (0.5 for
+samples and section outputs, 1 for Q2.30 states and 2 for Q3.29 states). The
 states come from that earlier block, run from rest in double precision.
 
-A Q2.30 coefficient times a Q31 sample lands in the accumulator at half the
-weight of a Q31 product. The readout shifts right by 31 + SHIFT with an
-unsigned SHIFT, and no readout can make up for that factor. The kernel takes
-every product twice instead, which puts the exact sum at the Q31
-product scale, and each of y, s1 and s2 is still rounded once to Q31:
+With f fraction bits in the coefficients, a product lands in the accumulator
+at 2^(31 + f) per unit, and VMACR puts a state with f fraction bits at the
+same weight because it scales c by 2^31. So the kernel is the five-MAC loop
+of ``biquad`` with other readout shifts. y reads out with SHIFT = f - 31
+(-1 for Q2.30, -2 for Q3.29) to Q31, and s1 and s2 read out with SHIFT = 0,
+which keeps them in the section's format. Each of the three values is rounded
+once.
 
-.. code-block:: text
-
-   VMACR  acc = s1 + b0*x
-   VMAC   acc += b0*x        (WB writes y)
-   VMACR  acc = s2 + b1*x
-   VMAC   acc += b1*x
-   VMSU   acc -= a1*y
-   VMSU   acc -= a1*y        (WB writes s1)
-   VMACS  acc = b2*x
-   VMAC   acc += b2*x
-   VMSU   acc -= a2*y
-   VMSU   acc -= a2*y        (WB writes s2)
-
-Each sample of each section takes ten MAC instructions instead of five, and
-the block takes 40,960 MAC cycles where ``biquad`` takes 20,480. The loop structure, the late store of y and the register banks are
-those of ``biquad``. model-test runs the program on the model and compares
-the output block and the final states with the same sums done in 128-bit
-integers.
+Both kernels come from one generator (``biquad_cascade`` in biquad.cpp). It
+emits one section loop for each run of consecutive sections in the same
+format, so ``biquad`` has a single loop over its eight Q31 sections and
+``biquad_eq`` has three (sections 0 to 5, the high shelf and the low-pass).
+The block takes 20,480 MAC cycles in both. model-test runs the program on the
+model on three seeds and compares the output block and the final states with
+the same sums done in 128-bit integers. It also checks the formats, the five
+MACs per sample and the +12 dB of the shelf from its rounded coefficients.
 
 Accuracy of the cascades
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The accuracy bound of both cascades is derived from their own rounding. The
 coefficients, input and starting states are read from the files the case
-writes, so the reference uses exactly the quantized values. Each section then
-rounds three values (y, s1 and s2) by at most half an LSB, with variance
-q^2/12, and each reaches the output through 1/A(z) of its own section and
-every section after it, s1 one sample and s2 two samples after y. Because the
-block of 64 samples is far shorter than the decay of a 20 Hz pole,
-biquad_accuracy.py counts only the roundings made inside the block. Output n
-carries the squared impulse responses summed up to lag n, averaged over the
-block and the channels, and the SNR must be within 3 dB of that prediction.
-The worst error must be below q/2 times the summed absolute responses. A
-prediction from the infinite responses would give 104 dB for the equalizer,
-28 dB below what it reaches, and would let a broken kernel pass.
+writes, and the formats from ``<prefix>_fractions.txt``, so the reference uses
+exactly the quantized values. Each section then rounds y to Q31 and s1 and s2
+to its own format, each by at most half an LSB with variance q^2/12, where q
+is 2^-31 for y and 2^-f for the states. Each rounding reaches the output
+through 1/A(z) of its own section and every section after it, s1 one sample
+and s2 two samples after y. Because the block of 64 samples is far shorter
+than the decay of a 20 Hz pole, biquad_accuracy.py counts only the roundings
+made inside the block. Output n carries the squared impulse responses summed
+up to lag n, averaged over the block and the channels, and the SNR must be
+within 3 dB of that prediction. The worst error must be below the sum of q/2
+times the absolute responses. For the equalizer a prediction from the
+infinite responses would give 101 dB, about 25 dB below what the kernel
+reaches, and would let a broken kernel pass.
 
 binary32 model
 --------------
