@@ -42,6 +42,8 @@ module nvp_cmdq_decode
   logic [1:0] amode_field;
   logic       circ;
   logic       wb;
+  logic       q15;
+  logic [NVP_SHIFT_W-1:0] shift_field;
   logic [6:0] imm;
   logic [3:0] log2n;
   logic       indexed;
@@ -52,6 +54,8 @@ module nvp_cmdq_decode
   assign amode_field = instr_i[NVP_F_AMODE_LO+:2];
   assign circ = instr_i[NVP_F_CIRC];
   assign wb = instr_i[NVP_F_WB];
+  assign q15 = instr_i[NVP_F_Q15];
+  assign shift_field = instr_i[NVP_F_SHIFT_LO+:NVP_SHIFT_W];
   assign imm = instr_i[NVP_F_IMM_LO+:7];
   assign log2n = instr_i[NVP_F_LOG2N_LO+:4];
   assign indexed = amode_field == NVP_AMODE_INDEXED;
@@ -66,6 +70,7 @@ module nvp_cmdq_decode
   logic wr_vd;
   logic wr_vd1;
   logic result;
+  logic readout;
   logic table_error;
   logic is_loop;
 
@@ -79,6 +84,7 @@ module nvp_cmdq_decode
     wr_vd = 1'b0;
     wr_vd1 = 1'b0;
     result = 1'b0;
+    readout = 1'b0;
     table_error = 1'b0;
     is_loop = 1'b0;
 
@@ -100,9 +106,14 @@ module nvp_cmdq_decode
 
       NVP_UNIT_MAC: begin
         unique case (func)
-          NVP_MAC_VMUL, NVP_MAC_VADD, NVP_MAC_VSUB, NVP_MAC_VSHL, NVP_MAC_VSHR, NVP_MAC_VSEQ,
-          NVP_MAC_VSLT, NVP_MAC_VSLE, NVP_MAC_VMIN, NVP_MAC_VMAX, NVP_MAC_VAND, NVP_MAC_VOR,
-          NVP_MAC_VXOR: begin
+          NVP_MAC_VMUL: begin
+            uses_a  = 1'b1;
+            uses_b  = 1'b1;
+            wr_vd   = 1'b1;
+            readout = 1'b1;
+          end
+          NVP_MAC_VADD, NVP_MAC_VSUB, NVP_MAC_VSHL, NVP_MAC_VSHR, NVP_MAC_VSEQ, NVP_MAC_VSLT,
+          NVP_MAC_VSLE, NVP_MAC_VMIN, NVP_MAC_VMAX, NVP_MAC_VAND, NVP_MAC_VOR, NVP_MAC_VXOR: begin
             uses_a = 1'b1;
             uses_b = 1'b1;
             wr_vd  = 1'b1;
@@ -112,17 +123,22 @@ module nvp_cmdq_decode
             wr_vd  = 1'b1;
           end
           NVP_MAC_VMAC, NVP_MAC_VMSU, NVP_MAC_VMACS: begin
-            uses_a = 1'b1;
-            uses_b = 1'b1;
-            wr_vd  = wb;
+            uses_a  = 1'b1;
+            uses_b  = 1'b1;
+            wr_vd   = wb;
+            readout = wb;
           end
           NVP_MAC_VMACR, NVP_MAC_VMSUR: begin
-            uses_a = 1'b1;
-            uses_b = 1'b1;
-            uses_c = 1'b1;
-            wr_vd  = wb;
+            uses_a  = 1'b1;
+            uses_b  = 1'b1;
+            uses_c  = 1'b1;
+            wr_vd   = wb;
+            readout = wb;
           end
-          NVP_MAC_VRDACC: wr_vd = 1'b1;
+          NVP_MAC_VRDACC: begin
+            wr_vd   = 1'b1;
+            readout = 1'b1;
+          end
           default: func_known = 1'b0;
         endcase
       end
@@ -229,11 +245,15 @@ module nvp_cmdq_decode
 
   // Encoding check
   logic elem_allowed;
+  logic [NVP_READOUT_SHIFT_W-1:0] readout_shift;
+  logic shift_error;
   logic undefined;
 
   assign elem_allowed = uses_b && (unit_field == NVP_UNIT_MAC || unit_field == NVP_UNIT_FMA);
-  assign undefined = !func_known || table_error || src_field == 2'd3 || amode_field == 2'd3 ||
-                     (src_field == NVP_SRC_ELEM && !elem_allowed);
+  assign readout_shift = nvp_readout_shift(q15, shift_field);
+  assign shift_error = readout && readout_shift[NVP_READOUT_SHIFT_W-1];
+  assign undefined = !func_known || table_error || shift_error || src_field == 2'd3 ||
+                     amode_field == 2'd3 || (src_field == NVP_SRC_ELEM && !elem_allowed);
 
   // Loop nesting
   logic [NVP_LOOP_LEVELS-1:0][BodyW-1:0] remaining_q;
@@ -328,8 +348,8 @@ module nvp_cmdq_decode
       uop_o.sat = instr_i[NVP_F_SAT];
       uop_o.postmod = instr_i[NVP_F_POSTMOD];
       uop_o.wb = wb;
-      uop_o.shift = instr_i[NVP_F_SHIFT_LO+:6];
-      uop_o.q15 = instr_i[NVP_F_Q15];
+      uop_o.shift = shift_field;
+      uop_o.q15 = q15;
       uop_o.amode = nvp_amode_e'(amode_field);
       uop_o.circ = circ;
       uop_o.log2n = log2n;

@@ -71,7 +71,7 @@ module nvp_mac
   ctl_t                                    decoded;
   logic                                    accumulate;
   logic                                    readout;
-  logic        [NVP_MAC_SHIFT_W-1:0]       readout_shift;
+  logic        [NVP_READOUT_SHIFT_W-1:0]   readout_shift;
 
   logic        [               31:0]       elem_q;
   logic        [               31:0]       elem_value;
@@ -130,8 +130,8 @@ module nvp_mac
   assign uop = opnd_grp_i.disp.uop;
   assign accumulate = uop.func inside {NVP_MAC_VMAC, NVP_MAC_VMSU, NVP_MAC_VMACS,
                                        NVP_MAC_VMACR, NVP_MAC_VMSUR};
-  assign readout = accumulate || (uop.func inside {NVP_MAC_VMUL, NVP_MAC_VRDACC});
-  assign readout_shift = NVP_MAC_SHIFT_W'(uop.q15 ? 15 : 31) + NVP_MAC_SHIFT_W'(uop.shift);
+  assign readout = (accumulate && uop.wb) || (uop.func inside {NVP_MAC_VMUL, NVP_MAC_VRDACC});
+  assign readout_shift = nvp_readout_shift(uop.q15, uop.shift);
 
   always_comb begin
     decoded.tag = opnd_grp_i.tag;
@@ -142,7 +142,7 @@ module nvp_mac
     decoded.q15 = uop.q15;
     decoded.rnd = uop.rnd_en ? uop.rnd : opnd_grp_i.disp.mode.rnd;
     decoded.sat = uop.sat_en ? uop.sat : opnd_grp_i.disp.mode.sat;
-    decoded.shift = readout ? readout_shift : '0;
+    decoded.shift = readout ? readout_shift[NVP_MAC_SHIFT_W-1:0] : '0;
     decoded.entry = uop.acc + NVP_ACC_IDX_W'(opnd_grp_i.group);
     decoded.multiply = accumulate || (uop.func inside {NVP_MAC_VMUL, NVP_MAC_VSHL});
     decoded.acc_write = accumulate;
@@ -427,6 +427,8 @@ module nvp_mac
       OpndFuncKnown,
       !opnd_valid_i || (uop.func inside {NVP_MAC_VMUL, NVP_MAC_VMAC, NVP_MAC_VMSU, NVP_MAC_VMACS, NVP_MAC_VMACR, NVP_MAC_VMSUR, NVP_MAC_VRDACC, NVP_MAC_VADD, NVP_MAC_VSUB, NVP_MAC_VSHL, NVP_MAC_VSHR, NVP_MAC_VSEQ, NVP_MAC_VSLT, NVP_MAC_VSLE, NVP_MAC_VMIN, NVP_MAC_VMAX, NVP_MAC_VABS, NVP_MAC_VAND, NVP_MAC_VOR, NVP_MAC_VXOR}))
   `NVP_ASSERT(OpndSrcDefined, !opnd_valid_i || (uop.src != 2'd3))
+  `NVP_ASSERT(OpndReadoutShiftLegal,
+              !opnd_valid_i || !readout || !readout_shift[NVP_READOUT_SHIFT_W-1])
   `NVP_ASSERT(OpndWriteMatchesDecode, !opnd_valid_i || (uop.wr_vd == decoded.reg_write))
   `NVP_ASSERT(WrReqStable, (wrreq_o.valid && !wr_gnt_i) |=> (wrreq_o.valid && $stable(wrreq_o)
                            && $stable(wr_data_o)))

@@ -2,8 +2,8 @@
 package nvp_mac_pkg;
   import nvp_pkg::*;
 
-  // readout shift, up to 31 + 63
-  localparam int unsigned NVP_MAC_SHIFT_W = 7;
+  // readout shift n, 0 to 62
+  localparam int unsigned NVP_MAC_SHIFT_W = 6;
 
   typedef enum logic [1:0] {
     NVP_MAC_BASE_ZERO,

@@ -10,7 +10,7 @@
 module nvp_mac_round
   import nvp_pkg::*;
 #(
-    parameter int unsigned ShiftW = 7
+    parameter int unsigned ShiftW = 6
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -72,6 +72,10 @@ package nvp_pkg;
   localparam int unsigned NVP_F_LOG2N_LO = 7;
   localparam int unsigned NVP_F_IMM_LO = 0;
 
+  // SHIFT field, and the readout shift F + SHIFT with room for its sign
+  localparam int unsigned NVP_SHIFT_W = 6;
+  localparam int unsigned NVP_READOUT_SHIFT_W = NVP_SHIFT_W + 1;
+
   typedef enum logic [2:0] {
     NVP_UNIT_CTRL = 3'd0,
     NVP_UNIT_MAC  = 3'd1,
@@ -263,7 +267,7 @@ package nvp_pkg;
     logic                     sat;
     logic                     postmod;
     logic                     wb;
-    logic [5:0]               shift;
+    logic [NVP_SHIFT_W-1:0]   shift;
     logic                     q15;
     nvp_amode_e               amode;
     logic                     circ;
@@ -521,6 +525,15 @@ package nvp_pkg;
       return '0;
     end
     return (group == squash.group) ? (mask & squash.keep) : mask;
+  endfunction
+
+  // Fixed-point readout shift n = F + SHIFT, with SHIFT signed. The top bit
+  // is set when n is negative, which makes a readout undefined.
+  function automatic logic [NVP_READOUT_SHIFT_W-1:0] nvp_readout_shift(
+      logic q15, logic [NVP_SHIFT_W-1:0] shift);
+    logic [NVP_READOUT_SHIFT_W-1:0] fraction;
+    fraction = q15 ? NVP_READOUT_SHIFT_W'(15) : NVP_READOUT_SHIFT_W'(31);
+    return fraction + {shift[NVP_SHIFT_W-1], shift};
   endfunction
 
   // Dispatch record as functional unit port f sees it. Each port carries
