@@ -977,7 +977,7 @@ struct ShiftDraws {
       const uint32_t func = (word >> 56) & 31;
       const bool wb = (word >> 21) & 1;
       if (((word >> 61) & 7) != kUnitMac) continue;
-      int kind = func == kVmul ? 0 : (func == kVrdacc ? 1 : 2);
+      const int kind = func == kVmul ? 0 : (func == kVrdacc ? 1 : 2);
       if (kind == 2 && !(wb && func >= kVmac && func <= kVmsur)) continue;
       const int shift = static_cast<int>((word >> 15) & 63) - ((word >> 20) & 1 ? 64 : 0);
       const int fraction = (word >> 14) & 1 ? 15 : 31;
