@@ -289,8 +289,8 @@ made inside the block. Output n carries the squared impulse responses summed
 up to lag n, averaged over the block and the channels, and the SNR must be
 within 3 dB of that prediction. The worst error must be below the sum of q/2
 times the absolute responses. For the equalizer a prediction from the
-infinite responses would give 101 dB, about 25 dB below what the kernel
-reaches, and would let a broken kernel pass.
+infinite responses would sit tens of dB below what the kernel reaches, so it
+would let a broken kernel pass.
 
 binary32 model
 --------------
