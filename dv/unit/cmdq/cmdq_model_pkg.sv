@@ -192,6 +192,19 @@ package cmdq_model_pkg;
     return u;
   endfunction
 
+  // A fixed-point readout (VMUL, VRDACC, or a MAC form with WB) shifts right by
+  // F + SHIFT, with F 31 for Q31 or 15 for Q15 and SHIFT a signed field, and a
+  // negative sum is undefined.
+  function automatic bit readout_shift_undefined(logic [63:0] word);
+    int unit_code = int'(word[63:61]);
+    int func = int'(word[60:56]);
+    int shift = int'($signed(word[20:15]));
+    int fraction = word[14] ? 15 : 31;
+    bit readout;
+    readout = unit_code == 1 && (func == 0 || func == 6 || (func >= 1 && func <= 5 && word[21]));
+    return readout && fraction + shift < 0;
+  endfunction
+
   // Expected FIFO entry and ERROR bit of one command; advances the nest model
   function automatic nvp_uop_t model_decode(logic [63:0] word, logic [31:0] s0, logic [31:0] s1,
                                             nest_model nest, output int error);
@@ -216,6 +229,7 @@ package cmdq_model_pkg;
     if (unit_code == 5 && circ && amode == 2) undefined = 1;
     if (unit_code == 3 && func == 0 && (word[10:7] == 0 || word[10:7] > 12)) undefined = 1;
     if (unit_code == 4 && func == 7 && imm > 5) undefined = 1;
+    if (readout_shift_undefined(word)) undefined = 1;
 
     if (undefined) error = ErrUndefined;
     else if (is_loop) error = nest.check_loop(imm);
@@ -263,13 +277,16 @@ package cmdq_model_pkg;
 
   // Instruction word builder
   function automatic logic [63:0] encode(int unit_code, int func, int src = 0, int amode = 0,
-                                         int imm = 0, bit wb = 0, bit circ = 0, int log2n = 0);
+                                         int imm = 0, bit wb = 0, bit circ = 0, int log2n = 0,
+                                         int shift = 0, bit q15 = 0);
     logic [63:0] word;
     word = '0;
     word[63:61] = 3'(unit_code);
     word[60:56] = 5'(func);
     word[29:28] = 2'(src);
     word[21] = wb;
+    word[20:15] = 6'(shift);
+    word[14] = q15;
     word[13:12] = 2'(amode);
     word[11] = circ;
     word[10:7] = 4'(log2n);

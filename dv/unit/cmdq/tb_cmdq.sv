@@ -855,10 +855,14 @@ module tb_cmdq;
     drain();
   endtask
 
-  // Every encoding of UNIT, FUNC, SRC, AMODE, WB and CIRC against the model
+  // Every encoding of UNIT, FUNC, SRC, AMODE, WB and CIRC against the model, with
+  // SHIFT often at the edges of the readout range
   task automatic test_decode_sweep();
     logic [63:0] word;
     logic [31:0] s0;
+    int edges[6] = '{-32, -31, -16, -15, 0, 31};
+    int shift_rejected = 0;
+    int negative_accepted = 0;
     $display("decode: sweep of unit, func, src, amode, wb and circ");
     fetch_random = 1'b1;
     fetch_rate = 100;
@@ -875,14 +879,25 @@ module tb_cmdq;
           word[21] = fields[4];
           word[11] = fields[5];
           word[6:0] = 7'(pick(0, 70));
+          if (chance(50)) word[20:15] = 6'(edges[pick(0, 5)]);
           s0 = rnd();
           s0[6:0] = 7'(fields % 2 == 0 ? pick(0, 66) : rnd());
+          if (readout_shift_undefined(word)) shift_rejected++;
+          else if (unit_code == 1 && word[20] && (func inside {0, 6} || (func <= 5 && word[21])) &&
+                   fields[1:0] != 3 && fields[3:2] != 3 && !(func == 6 && fields[1:0] == 2))
+            negative_accepted++;
           send(word, s0, rnd());
         end
       end
     end
     fetch_random = 1'b0;
     drain();
+    $display("decode: %0d readouts with F + SHIFT below 0, %0d accepted with a negative SHIFT",
+             shift_rejected, negative_accepted);
+    check(shift_rejected >= 20, $sformatf("sweep: %0d readouts with F + SHIFT below 0",
+                                          shift_rejected));
+    check(negative_accepted >= 20, $sformatf("sweep: %0d readouts accepted with a negative SHIFT",
+                                             negative_accepted));
   endtask
 
   // Fetch and release at full rate in the background
@@ -930,6 +945,41 @@ module tb_cmdq;
     reject_case("SETVL 127", encode(0, NVP_CTRL_SETVL), 127, 4'b0001);
     reject_case("SETVL 64", encode(0, NVP_CTRL_SETVL), 64, 4'b0000);
     reject_case("SETVL 5 high bits", encode(0, NVP_CTRL_SETVL), 32'hFFFF_FF05, 4'b0000);
+
+    // Readout shift F + SHIFT at and below 0
+    reject_case("VMUL Q31 SHIFT -31", encode(1, NVP_MAC_VMUL, .shift(-31)), 0, 4'b0000);
+    reject_case("VMUL Q31 SHIFT -32", encode(1, NVP_MAC_VMUL, .shift(-32)), 0, 4'b0001);
+    reject_case("VMUL Q15 SHIFT -15", encode(1, NVP_MAC_VMUL, .shift(-15), .q15(1)), 0, 4'b0000);
+    reject_case("VMUL Q15 SHIFT -16", encode(1, NVP_MAC_VMUL, .shift(-16), .q15(1)), 0, 4'b0001);
+    reject_case("VMUL Q15 SHIFT -32", encode(1, NVP_MAC_VMUL, .shift(-32), .q15(1)), 0, 4'b0001);
+    reject_case("VMUL Q31 SHIFT 31", encode(1, NVP_MAC_VMUL, .shift(31)), 0, 4'b0000);
+    reject_case("VMUL Q15 SHIFT 31", encode(1, NVP_MAC_VMUL, .shift(31), .q15(1)), 0, 4'b0000);
+    reject_case("VRDACC Q31 SHIFT -31", encode(1, NVP_MAC_VRDACC, 1, .shift(-31)), 0, 4'b0000);
+    reject_case("VRDACC Q31 SHIFT -32", encode(1, NVP_MAC_VRDACC, 1, .shift(-32)), 0, 4'b0001);
+    reject_case("VRDACC Q15 SHIFT -15", encode(1, NVP_MAC_VRDACC, 1, .shift(-15), .q15(1)), 0,
+                4'b0000);
+    reject_case("VRDACC Q15 SHIFT -16", encode(1, NVP_MAC_VRDACC, 1, .shift(-16), .q15(1)), 0,
+                4'b0001);
+    reject_case("VMAC WB Q31 SHIFT -31", encode(1, NVP_MAC_VMAC, .wb(1), .shift(-31)), 0,
+                4'b0000);
+    reject_case("VMAC WB Q31 SHIFT -32", encode(1, NVP_MAC_VMAC, .wb(1), .shift(-32)), 0,
+                4'b0001);
+    reject_case("VMSU WB Q15 SHIFT -16", encode(1, NVP_MAC_VMSU, .wb(1), .shift(-16), .q15(1)),
+                0, 4'b0001);
+    reject_case("VMACS WB Q15 SHIFT -15", encode(1, NVP_MAC_VMACS, .wb(1), .shift(-15), .q15(1)),
+                0, 4'b0000);
+    reject_case("VMACR WB Q31 SHIFT -32", encode(1, NVP_MAC_VMACR, .wb(1), .shift(-32)), 0,
+                4'b0001);
+    reject_case("VMSUR WB Q15 SHIFT -16", encode(1, NVP_MAC_VMSUR, .wb(1), .shift(-16), .q15(1)),
+                0, 4'b0001);
+    // SHIFT is not checked where nothing is read out
+    reject_case("VMAC Q31 SHIFT -32", encode(1, NVP_MAC_VMAC, .shift(-32)), 0, 4'b0000);
+    reject_case("VMACR Q15 SHIFT -32", encode(1, NVP_MAC_VMACR, .shift(-32), .q15(1)), 0,
+                4'b0000);
+    reject_case("VADD Q31 SHIFT -32", encode(1, NVP_MAC_VADD, .shift(-32)), 0, 4'b0000);
+    reject_case("VSHR Q15 SHIFT -32", encode(1, NVP_MAC_VSHR, .shift(-32), .q15(1)), 0, 4'b0000);
+    reject_case("VFMUL SHIFT -32", encode(2, NVP_FMA_VFMUL, .shift(-32)), 0, 4'b0000);
+    reject_case("VLD SHIFT -32", encode(5, NVP_LSU_VLD, .shift(-32), .q15(1)), 0, 4'b0000);
 
     // Fourth level: LOOP 10 { LOOP 8 { LOOP 6 { LOOP 2 {...} } } }
     reject_case("level 1", encode(0, NVP_CTRL_LOOP, 0, 0, 10), 1, 4'b0000);

@@ -192,11 +192,29 @@ module tb_mac;
                         NVP_MAC_VMSUR};
   endfunction
 
+  function automatic bit is_readout(nvp_mac_e func, bit wb);
+    return func inside {NVP_MAC_VMUL, NVP_MAC_VRDACC} || (is_accumulate(func) && wb);
+  endfunction
+
+  // SHIFT is a signed field
+  function automatic int shift_value(logic [5:0] field);
+    return int'($signed(field));
+  endfunction
+
+  // Readout shift n = F + SHIFT. Decode rejects a readout with n below 0, so
+  // one here is a fault of the testbench.
+  function automatic int unsigned readout_n(int unsigned frac, int shift);
+    int n;
+    n = int'(frac) + shift;
+    if (n < 0) $fatal(1, "model: readout with F %0d and SHIFT %0d", frac, shift);
+    return n;
+  endfunction
+
   // One Q31 element or one Q15 half. Operands are sign-extended, the
   // accumulator value is the raw field of acc_bits bits.
   function automatic void model_part(
       input nvp_mac_e func, input int unsigned bits, input wide_t a, input wide_t b,
-      input wide_t c, input logic [79:0] acc_field, input int unsigned shift,
+      input wide_t c, input logic [79:0] acc_field, input int shift,
       input nvp_rnd_e rnd, input bit sat, input bit wb,
       output logic [79:0] acc_next, output logic [31:0] result, output bit flag,
       output bit writes);
@@ -216,13 +234,15 @@ module tb_mac;
     flag = 1'b0;
     writes = 1'b1;
     unique case (func)
-      NVP_MAC_VMUL: clamp(divide_round(p, frac + shift, rnd), bits, sat, result, flag);
+      NVP_MAC_VMUL: clamp(divide_round(p, readout_n(frac, shift), rnd), bits, sat, result,
+                          flag);
       NVP_MAC_VMAC: next = acc + p;
       NVP_MAC_VMSU: next = acc - p;
       NVP_MAC_VMACS: next = p;
       NVP_MAC_VMACR: next = c * power(frac) + p;
       NVP_MAC_VMSUR: next = c * power(frac) - p;
-      NVP_MAC_VRDACC: clamp(divide_round(acc, frac + shift, rnd), bits, sat, result, flag);
+      NVP_MAC_VRDACC: clamp(divide_round(acc, readout_n(frac, shift), rnd), bits, sat, result,
+                            flag);
       NVP_MAC_VADD: clamp(a + b, bits, sat, result, flag);
       NVP_MAC_VSUB: clamp(a - b, bits, sat, result, flag);
       NVP_MAC_VSHL: clamp(a * power(k), bits, sat, result, flag);
@@ -243,7 +263,7 @@ module tb_mac;
     if (bits == 16) acc_next = acc_next & {40'd0, {40{1'b1}}};
     if (is_accumulate(func)) begin
       writes = wb;
-      if (wb) clamp(divide_round(next, frac + shift, rnd), bits, sat, result, flag);
+      if (wb) clamp(divide_round(next, readout_n(frac, shift), rnd), bits, sat, result, flag);
     end
   endfunction
 
@@ -251,7 +271,7 @@ module tb_mac;
   // the design.
   task automatic known_answer(string name, nvp_mac_e func, int unsigned bits,
                               logic [31:0] a, logic [31:0] b, logic [31:0] c,
-                              logic [79:0] acc, int unsigned shift, nvp_rnd_e rnd, bit sat,
+                              logic [79:0] acc, int shift, nvp_rnd_e rnd, bit sat,
                               logic [31:0] expected, bit expected_flag);
     logic [79:0] acc_next;
     logic [31:0] result;
@@ -310,12 +330,49 @@ module tb_mac;
                  NVP_RND_ZERO, 1, 0, 0);
     known_answer("acc -2^-31 floor", NVP_MAC_VRDACC, 32, 0, 0, 0,
                  80'hffff_ffff_ffff_ffff_ffff, 0, NVP_RND_FLOOR, 1, 32'hffff_ffff, 0);
-    known_answer("acc 2^16 by 2^77", NVP_MAC_VRDACC, 32, 0, 0, 0, 80'h4000_0000_0000_0000_0000,
-                 46, NVP_RND_FLOOR, 1, 32'h0000_0002, 0);
-    known_answer("acc -2^17 by 2^94", NVP_MAC_VRDACC, 32, 0, 0, 0, 80'h8000_0000_0000_0000_0000,
-                 63, NVP_RND_FLOOR, 1, 32'hffff_ffff, 0);
-    known_answer("acc -2^17 by 2^94 even", NVP_MAC_VRDACC, 32, 0, 0, 0,
-                 80'h8000_0000_0000_0000_0000, 63, NVP_RND_HALF_EVEN, 1, 32'h0000_0000, 0);
+    // readout at the largest n, 62 for Q31 and 46 for Q15
+    known_answer("acc 2^16 at n 62", NVP_MAC_VRDACC, 32, 0, 0, 0, 80'h4000_0000_0000_0000_0000,
+                 31, NVP_RND_FLOOR, 1, 32'h0001_0000, 0);
+    known_answer("acc -2^17 at n 62", NVP_MAC_VRDACC, 32, 0, 0, 0,
+                 80'h8000_0000_0000_0000_0000, 31, NVP_RND_FLOOR, 1, 32'hfffe_0000, 0);
+    known_answer("acc 0.5 at n 62 half even", NVP_MAC_VRDACC, 32, 0, 0, 0,
+                 80'h0000_2000_0000_0000_0000, 31, NVP_RND_HALF_EVEN, 1, 32'h0000_0000, 0);
+    known_answer("acc 0.5 at n 62 half up", NVP_MAC_VRDACC, 32, 0, 0, 0,
+                 80'h0000_2000_0000_0000_0000, 31, NVP_RND_HALF_UP, 1, 32'h0000_0001, 0);
+    known_answer("acc -0.5 at n 62 floor", NVP_MAC_VRDACC, 32, 0, 0, 0,
+                 80'hffff_e000_0000_0000_0000, 31, NVP_RND_FLOOR, 1, 32'hffff_ffff, 0);
+    known_answer("acc -0.5 at n 62 zero", NVP_MAC_VRDACC, 32, 0, 0, 0,
+                 80'hffff_e000_0000_0000_0000, 31, NVP_RND_ZERO, 1, 32'h0000_0000, 0);
+    known_answer("q15 acc -2^39 at n 46 floor", NVP_MAC_VRDACC, 16, 0, 0, 0, 80'h80_0000_0000,
+                 31, NVP_RND_FLOOR, 1, 32'hffff, 0);
+    known_answer("q15 acc -2^39 at n 46 half up", NVP_MAC_VRDACC, 16, 0, 0, 0,
+                 80'h80_0000_0000, 31, NVP_RND_HALF_UP, 1, 32'h0000, 0);
+
+    // readout at n = 0, where rounding has no effect
+    known_answer("product 3 at n 0", NVP_MAC_VMUL, 32, 3, 1, 0, 0, -31, NVP_RND_HALF_UP, 1,
+                 32'h0000_0003, 0);
+    known_answer("product 2^30 at n 0", NVP_MAC_VMUL, 32, 32'h0000_8000, 32'h0000_8000, 0, 0,
+                 -31, NVP_RND_ZERO, 1, 32'h4000_0000, 0);
+    known_answer("product 2^32 at n 0 saturates", NVP_MAC_VMUL, 32, 32'h0001_0000,
+                 32'h0001_0000, 0, 0, -31, NVP_RND_FLOOR, 1, 32'h7fff_ffff, 1);
+    known_answer("product 2^32 at n 0 wraps", NVP_MAC_VMUL, 32, 32'h0001_0000, 32'h0001_0000,
+                 0, 0, -31, NVP_RND_FLOOR, 0, 32'h0000_0000, 0);
+    known_answer("q15 product 2^14 at n 0", NVP_MAC_VMUL, 16, 32'h0040, 32'h0100, 0, 0, -15,
+                 NVP_RND_HALF_EVEN, 1, 32'h4000, 0);
+    known_answer("q15 product 2^15 at n 0 saturates", NVP_MAC_VMUL, 16, 32'h0100, 32'h0080, 0,
+                 0, -15, NVP_RND_HALF_EVEN, 1, 32'h7fff, 1);
+
+    // coefficients with fewer fraction bits: 1.5 (Q2.30) * 0.5 and -2.5 (Q3.29) * 0.25
+    known_answer("Q2.30 coefficient", NVP_MAC_VMUL, 32, 32'h6000_0000, 32'h4000_0000, 0, 0, -1,
+                 NVP_RND_HALF_EVEN, 1, 32'h6000_0000, 0);
+    known_answer("Q3.29 coefficient", NVP_MAC_VMUL, 32, 32'hb000_0000, 32'h2000_0000, 0, 0, -2,
+                 NVP_RND_HALF_EVEN, 1, 32'hb000_0000, 0);
+    known_answer("Q2.30 coefficient saturates", NVP_MAC_VMUL, 32, 32'h6000_0000,
+                 32'h7fff_ffff, 0, 0, -1, NVP_RND_HALF_EVEN, 1, 32'h7fff_ffff, 1);
+    known_answer("q15 Q2.14 coefficient", NVP_MAC_VMUL, 16, 32'h6000, 32'h4000, 0, 0, -1,
+                 NVP_RND_FLOOR, 1, 32'h6000, 0);
+    known_answer("Q2.30 coefficient accumulated", NVP_MAC_VMACR, 32, 32'h6000_0000,
+                 32'h4000_0000, 32'h0800_0000, 0, -1, NVP_RND_FLOOR, 1, 32'h7000_0000, 0);
     known_answer("acc 2.0 saturates", NVP_MAC_VRDACC, 32, 0, 0, 0, 80'h8000_0000_0000_0000, 0,
                  NVP_RND_FLOOR, 1, 32'h7fff_ffff, 1);
 
@@ -363,7 +420,9 @@ module tb_mac;
   int unsigned hit_sat_pulse;
   int unsigned hit_horizon_wait;
   int unsigned hit_gnt_wait;
-  int unsigned hit_shift[64];
+  int unsigned hit_readout_n[2][63];
+  int unsigned hit_negative_shift[3][4][2];
+  int unsigned hit_readout_edge[3][2][2];
   int unsigned hit_vl8_acc[NVP_ACCS];
   int unsigned hit_masked;
   int unsigned unknown_lanes;
@@ -376,6 +435,29 @@ module tb_mac;
 
   int unsigned cycle;
   int unsigned errors;
+
+  // Readouts by kind (VMUL, VRDACC, MAC form with WB), format and n
+  task automatic count_readout(nvp_dispatch_t disp);
+    nvp_mac_e func;
+    int kind;
+    int frac;
+    int shift;
+    int n;
+    nvp_rnd_e rnd;
+    bit sat;
+    func = nvp_mac_e'(disp.uop.func);
+    if (!is_readout(func, disp.uop.wb)) return;
+    kind = (func == NVP_MAC_VMUL) ? 0 : (func == NVP_MAC_VRDACC) ? 1 : 2;
+    frac = disp.uop.q15 ? 15 : 31;
+    shift = shift_value(disp.uop.shift);
+    n = frac + shift;
+    rnd = disp.uop.rnd_en ? disp.uop.rnd : disp.mode.rnd;
+    sat = disp.uop.sat_en ? disp.uop.sat : disp.mode.sat;
+    hit_readout_n[disp.uop.q15][n]++;
+    if (shift < 0) hit_negative_shift[kind][rnd][sat]++;
+    if (n == 0) hit_readout_edge[kind][disp.uop.q15][0]++;
+    if (n == frac + 31) hit_readout_edge[kind][disp.uop.q15][1]++;
+  endtask
 
   task automatic fail(string message);
     $display("ERROR cycle %0d: %s", cycle, message);
@@ -427,8 +509,8 @@ module tb_mac;
       endcase
       if (!uop.q15) begin
         model_part(func, 32, sext(wide_t'(data[0][lane]), 32), sext(wide_t'(b_word), 32),
-                   sext(wide_t'(data[2][lane]), 32), acc_model[lane][entry], uop.shift, rnd,
-                   sat, uop.wb, acc_next, result, flag, writes);
+                   sext(wide_t'(data[2][lane]), 32), acc_model[lane][entry],
+                   shift_value(uop.shift), rnd, sat, uop.wb, acc_next, result, flag, writes);
       end else begin
         result = '0;
         flag = 1'b0;
@@ -437,8 +519,8 @@ module tb_mac;
           acc_half = 80'(acc_model[lane][entry] >> (40 * half)) & {40'd0, {40{1'b1}}};
           model_part(func, 16, sext(wide_t'(data[0][lane] >> (16 * half)), 16),
                      sext(wide_t'(b_word >> (16 * half)), 16),
-                     sext(wide_t'(data[2][lane] >> (16 * half)), 16), acc_half, uop.shift,
-                     rnd, sat, uop.wb, acc_half, part, part_flag, writes);
+                     sext(wide_t'(data[2][lane] >> (16 * half)), 16), acc_half,
+                     shift_value(uop.shift), rnd, sat, uop.wb, acc_half, part, part_flag, writes);
           acc_next = acc_next | (acc_half << (40 * half));
           result = result | (part << (16 * half));
           flag = flag || part_flag;
@@ -475,6 +557,21 @@ module tb_mac;
   endtask
 
   // stimulus
+  // A readout gets a SHIFT from -F to 31, often a small negative one as for
+  // Q2.30 to Q4.28 coefficients. Any other function gets any SHIFT, which must
+  // leave its result alone.
+  function automatic logic [5:0] draw_shift(bit readout, bit q15);
+    int frac;
+    frac = q15 ? 15 : 31;
+    if (!readout) return 6'(below(64));
+    unique case (below(4))
+      0: return 6'(int'(below(frac + 32)) - frac);
+      1: return 6'(-1 - int'(below(3)));
+      2: return 6'(below(4));
+      default: return '0;
+    endcase
+  endfunction
+
   function automatic nvp_dispatch_t make_instr(nvp_mac_e func, bit q15, int unsigned vl);
     nvp_dispatch_t disp;
     int unsigned groups;
@@ -493,11 +590,7 @@ module tb_mac;
     disp.uop.sat_en = chance(50);
     disp.uop.sat = chance(50);
     disp.uop.wb = is_accumulate(func) && chance(50);
-    unique case (below(4))
-      0: disp.uop.shift = 6'(below(64));
-      1: disp.uop.shift = 6'(below(4));
-      default: disp.uop.shift = '0;
-    endcase
+    disp.uop.shift = draw_shift(is_readout(func, disp.uop.wb), q15);
     disp.uop.scalar0 = operand();
     disp.uop.scalar1 = random32();
     disp.uop.vector = 1'b1;
@@ -537,6 +630,33 @@ module tb_mac;
     item = make_item('0, 100, 100, 0);
     item.drain = 1'b1;
     return item;
+  endfunction
+
+  // One readout of the given kind (VMUL, VRDACC or a MAC form with WB). The
+  // rounding mode and saturation come from the instruction or from the mode
+  // register, and the source not used holds the opposite choice.
+  function automatic nvp_dispatch_t make_readout(int kind, bit q15, int shift, nvp_rnd_e rnd,
+                                                 bit sat);
+    nvp_mac_e accumulates[5];
+    nvp_dispatch_t disp;
+    accumulates = '{NVP_MAC_VMAC, NVP_MAC_VMSU, NVP_MAC_VMACS, NVP_MAC_VMACR, NVP_MAC_VMSUR};
+    unique case (kind)
+      0: disp = make_instr(NVP_MAC_VMUL, q15, random_vl());
+      1: disp = make_instr(NVP_MAC_VRDACC, q15, random_vl());
+      default: begin
+        disp = make_instr(accumulates[below(5)], q15, random_vl());
+        disp.uop.wb = 1'b1;
+        disp.uop.wr_vd = 1'b1;
+      end
+    endcase
+    disp.uop.shift = 6'(shift);
+    disp.uop.rnd_en = chance(50);
+    disp.uop.rnd = disp.uop.rnd_en ? rnd : nvp_rnd_e'(~rnd);
+    disp.mode.rnd = disp.uop.rnd_en ? nvp_rnd_e'(~rnd) : rnd;
+    disp.uop.sat_en = chance(50);
+    disp.uop.sat = disp.uop.sat_en ? sat : !sat;
+    disp.mode.sat = disp.uop.sat_en ? !sat : sat;
+    return disp;
   endfunction
 
   function automatic nvp_mac_e random_func();
@@ -584,6 +704,7 @@ module tb_mac;
           disp = make_instr(i == 1 ? NVP_MAC_VMAC : random_func(), q15[0], 64);
           disp.uop.wb = is_accumulate(nvp_mac_e'(disp.uop.func));
           disp.uop.wr_vd = 1'b1;
+          disp.uop.shift = draw_shift(is_readout(nvp_mac_e'(disp.uop.func), 1'b1), q15[0]);
           item = make_item(disp, 100, 100, 0);
           item.full_rate = 1'b1;
           if (i == 1) item.hold = hold;
@@ -593,21 +714,22 @@ module tb_mac;
       end
     end
 
-    // readout shifts, rounding modes and saturation choices
-    for (int unsigned shift = 0; shift < 64; shift++) begin
-      for (int unsigned mode = 0; mode < 8; mode++) begin
-        disp = make_instr(NVP_MAC_VRDACC, shift[0], 64);
-        disp.uop.shift = 6'(shift);
-        disp.uop.rnd_en = mode[2];
-        disp.uop.rnd = nvp_rnd_e'(mode[1:0]);
-        disp.mode.rnd = nvp_rnd_e'(mode[1:0]);
-        disp.uop.sat_en = mode[0];
-        disp.uop.sat = shift[1];
-        schedule.push_back(make_item(disp, 90, 80, 5));
-      end
-      if (shift % 8 == 0) begin
-        disp = make_instr(chance(50) ? NVP_MAC_VMAC : NVP_MAC_VMACS, chance(50), 64);
-        schedule.push_back(make_item(disp, 90, 80, 5));
+    // every legal SHIFT of both formats, from n = 0 to the largest n, with
+    // every rounding mode and saturation on and off, taken in turn by VMUL,
+    // VRDACC and the MAC forms with WB
+    for (int q15 = 0; q15 < 2; q15++) begin
+      int frac;
+      frac = (q15 != 0) ? 15 : 31;
+      for (int shift = -frac; shift < 32; shift++) begin
+        for (int mode = 0; mode < 8; mode++) begin
+          disp = make_readout((shift + frac + mode) % 3, q15 != 0, shift, nvp_rnd_e'(mode % 4),
+                              mode >= 4);
+          schedule.push_back(make_item(disp, 90, 80, 5));
+        end
+        if (shift % 8 == 0) begin
+          disp = make_instr(chance(50) ? NVP_MAC_VMAC : NVP_MAC_VMACS, chance(50), 64);
+          schedule.push_back(make_item(disp, 90, 80, 5));
+        end
       end
     end
 
@@ -643,16 +765,19 @@ module tb_mac;
       schedule.push_back(item);
     end
 
-    // full contents of every entry, both halves and in Q31
+    // full contents of every entry in Q31 (n 0, 32, 48) and of both halves
+    // in Q15 (n 0, 16, 24), wrapped
     schedule.push_back(make_drain());
-    for (int unsigned i = 0; i < 6; i++) begin
-      disp = make_instr(NVP_MAC_VRDACC, i >= 4, 64);
+    for (int i = 0; i < 6; i++) begin
+      int shifts[6];
+      shifts = '{-31, 1, 17, -15, 1, 9};
+      disp = make_instr(NVP_MAC_VRDACC, i >= 3, 64);
       disp.uop.acc = '0;
       disp.uop.rnd_en = 1'b1;
       disp.uop.rnd = NVP_RND_FLOOR;
       disp.uop.sat_en = 1'b1;
       disp.uop.sat = 1'b0;
-      disp.uop.shift = (i >= 4) ? 6'(25 * (i - 4)) : 6'(16 * i);
+      disp.uop.shift = 6'(shifts[i]);
       schedule.push_back(make_item(disp, 100, 100, 0));
     end
   endtask
@@ -715,14 +840,16 @@ module tb_mac;
   // changed an accumulator shows at once.
   task automatic check_entries();
     nvp_dispatch_t disp;
-    for (int unsigned i = 0; i < 3; i++) begin
-      disp = make_instr(NVP_MAC_VRDACC, i == 2, 64);
+    for (int i = 0; i < 4; i++) begin
+      int shifts[4];
+      shifts = '{-31, 1, 17, 0};
+      disp = make_instr(NVP_MAC_VRDACC, i == 3, 64);
       disp.uop.acc = '0;
       disp.uop.rnd_en = 1'b1;
       disp.uop.rnd = NVP_RND_FLOOR;
       disp.uop.sat_en = 1'b1;
       disp.uop.sat = 1'b0;
-      disp.uop.shift = (i == 1) ? 6'd17 : 6'd0;
+      disp.uop.shift = 6'(shifts[i]);
       schedule.push_front(make_item(disp, 100, 100, 0));
     end
   endtask
@@ -937,7 +1064,7 @@ module tb_mac;
                                                 current.disp.uop.sat :
                                                 current.disp.mode.sat]++;
         hit_rnd[current.disp.uop.rnd_en ? current.disp.uop.rnd : current.disp.mode.rnd]++;
-        if (current.disp.uop.func == 5'(NVP_MAC_VRDACC)) hit_shift[current.disp.uop.shift]++;
+        count_readout(current.disp);
         if (current.disp.mode.vl == 8) hit_vl8_acc[current.disp.uop.acc]++;
       end
     end
@@ -1100,7 +1227,26 @@ module tb_mac;
       if (hit_sat_source[i / 2][i % 2] == 0) fail("saturation choice missed");
     end
     for (int unsigned i = 0; i < 3; i++) if (hit_src[i] == 0) fail("operand source missed");
-    for (int unsigned i = 0; i < 64; i++) if (hit_shift[i] == 0) fail("readout shift missed");
+    for (int q15 = 0; q15 < 2; q15++) begin
+      for (int n = 0; n <= ((q15 != 0) ? 46 : 62); n++) begin
+        if (hit_readout_n[q15][n] == 0) fail($sformatf("readout n %0d q15 %0d missed", n, q15));
+      end
+    end
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int rnd = 0; rnd < 4; rnd++) begin
+        for (int sat = 0; sat < 2; sat++) begin
+          if (hit_negative_shift[kind][rnd][sat] == 0) begin
+            fail($sformatf("negative SHIFT missed: readout kind %0d rnd %0d sat %0d", kind, rnd,
+                           sat));
+          end
+        end
+      end
+      for (int q15 = 0; q15 < 2; q15++) begin
+        if (hit_readout_edge[kind][q15][0] == 0 || hit_readout_edge[kind][q15][1] == 0) begin
+          fail($sformatf("readout kind %0d q15 %0d missed n 0 or the largest n", kind, q15));
+        end
+      end
+    end
     for (int unsigned i = 0; i < NVP_ACCS; i++) begin
       if (hit_vl8_acc[i] == 0) fail("accumulator vector at VL 8 missed");
     end
