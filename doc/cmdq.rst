@@ -60,12 +60,19 @@ ERROR bit   Rule (checked in this order)
 UNDEFINED   UNIT 6 or 7, an unlisted FUNC, SRC 3, AMODE 3, SRC 2 on anything
             but a MAC or binary32 instruction with a b operand, LOOP IMM of 0
             or over 64, SETVL S0[6:0] of 0 or over 64, VROTK LOG2N of 0 or over
-            12, VBFLY IMM over 5, a load or store with CIRC and AMODE 2
+            12, VBFLY IMM over 5, a load or store with CIRC and AMODE 2, a
+            fixed-point readout with F + SHIFT below 0
 NESTING     A LOOP while three bodies are open
 BODY        A nested LOOP whose body would end past entry 63 of the outermost
             body
 OVERLAP     A nested LOOP whose body would end past the innermost open body
 =========== ====================================================================
+
+The readouts are VMUL, VRDACC and the MAC forms with WB set. SHIFT is signed
+and F is 31 (Q31) or 15 (Q15), so a Q31 readout is rejected only at SHIFT -32
+and a Q15 readout at SHIFT -16 and below. Decode works out F + SHIFT with
+``nvp_readout_shift`` from the package, the same function that nvp_mac uses.
+SHIFT is not checked on any other instruction, VMAC without WB included.
 
 To check loops we keep, per level, the number of body entries still to come,
 and the number of entries of the outermost body seen so far. Every taken
@@ -144,7 +151,11 @@ Registers                        ID, unlisted and read-only offsets, IRQ_EN,
 Set and clear                    A sticky set and its W1C in the same cycle
 Decode, directed                 Flags of 34 instructions, written by hand
 Rejections                       Every UNDEFINED rule, NESTING, BODY and
-                                 OVERLAP, sticky accumulation
+                                 OVERLAP, sticky accumulation. The readout
+                                 shift at both sides of its limit in both
+                                 formats for VMUL, VRDACC and WB forms, and
+                                 SHIFT -32 on VMAC without WB, VADD, VSHR, a
+                                 binary32 instruction and a load
 Rejected entry in a body         The LOOP 3 example above, entry by entry
 FIFO, directed                   Full FIFO, fetch without release, squash,
                                  squash with release
@@ -153,16 +164,19 @@ Reset edges                      An APB access held through reset and a
                                  command, both completing in the first cycle
                                  after reset, and an APB write in that cycle
 Decode sweep                     All UNIT, FUNC, SRC, AMODE, WB and CIRC
-                                 values (16,384 commands)
+                                 values (16,384 commands), SHIFT at -32, -31,
+                                 -16, -15, 0 or 31 in half of them
 Random                           Three runs of 20,000 cycles with different
                                  fetch, release, squash and host rates, with 14
                                  resets asserted in mid-cycle
 ================================ ==============================================
 
-The test fails if a random run never reaches one of these: each ERROR kind, a
-full FIFO, squash with release, squash of several fetched entries, result
-backpressure, all result slots taken, both kinds of refused write, an IDLE
-interrupt, or the planned number of resets. Sixteen one-line faults were
-applied by hand to copies of the RTL (decode flags and loop limits, pointer
-updates, refusal and set-over-clear rules, reset values), and the test catches
-each of them. That run is not part of CI.
+The test fails if the sweep has fewer than 20 readouts rejected for their shift
+or fewer than 20 accepted readouts with a negative SHIFT, or if a random run
+never reaches one of these: each ERROR kind, a full FIFO, squash with release,
+squash of several fetched entries, result backpressure, all result slots taken,
+both kinds of refused write, an IDLE interrupt, or the planned number of
+resets. Sixteen one-line faults were applied by hand to copies of the RTL
+(decode flags and loop limits, pointer updates, refusal and set-over-clear
+rules, reset values), and the test catches each of them. That run is not part
+of CI.

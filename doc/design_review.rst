@@ -134,8 +134,14 @@ in the last full ``make test`` run on this tree.
      - The unit notes say a read entry may use any bank the write side does not, but the RTL holds a read back from every bank a waiting write entry needs, used this slot or not. This costs rate only
      - The notes are to be corrected or the gate narrowed to the banks taken. Rate only, listed in the README's known issues
      - None yet
+   * - S1
+     - Medium
+     - A Q2.30 equalizer coefficient times a Q31 sample lands in the accumulator at half the weight of a Q31 product. The readout could only shift right, so the equalizer kernel took every product twice
+     - SHIFT is signed, -32 to 31, and a readout shifts right by n = F + SHIFT, from 0 to 62 in Q31 and 0 to 46 in Q15. The Q2.30 product reads out with SHIFT -1. A readout with n below 0 is an undefined encoding, and decode rejects it
+     - ``unit-mac`` (every legal SHIFT of both formats on VMUL, VRDACC and WB readouts under every rounding mode with saturation on and off, n = 0 and the largest n); ``unit-cmdq`` (Q31 SHIFT -31 and Q15 SHIFT -15 accepted, -32 and -16 rejected, SHIFT -32 accepted on VADD and on VMAC without WB); ``biquad_eq``, ``biquad_eq_axi`` and ``biquad-eq-accuracy``, which cover it once the equalizer kernel reads out with SHIFT -1 (in this tree it still takes every product twice)
 
 
 Rows R1 to R12 come from the first review, rows 2-1 to 2-5 from the second, and
 rows 3-1 to 3-6 from the review of the AXI4 slave that accepts addresses ahead
-of its data.
+of its data. Row S1 records a change of the specification rather than a review
+finding.

@@ -180,17 +180,28 @@ The entries are architectural data and are not reset.
 Readout
 -------
 
-RS shifts its value right by F + SHIFT for VMUL, VRDACC and a WB readout, by
-k for VSHR, and by zero for every other element operation. AC works out the
-shift of each half and registers it with the sum, so the shifter starts from a
-register. One 80-bit shifter serves both formats. For a Q15 pair each half
-shifts by its own amount, and the low half fills with its own sign instead of
-taking bits from the high half.
+RS shifts its value right by n = F + SHIFT for VMUL, VRDACC and a WB readout,
+by k for VSHR, and by zero for every other element operation. SHIFT is signed,
+so n runs from 0 to 62 in Q31 and from 0 to 46 in Q15. For example, a Q2.30
+coefficient times a Q31 sample is read out with SHIFT -1, which gives n = 30.
+Decode rejects a readout with n below 0, so the unit never sees one. Both
+decode and nvp_mac work out n with ``nvp_readout_shift`` from the package,
+and nvp_mac sets it to zero for a function that does not read out, where
+SHIFT has no effect.
+
+AC works out the shift of each half and registers it with the sum, so the
+shifter starts from a register. One 80-bit shifter of six stages serves both
+formats. For a Q15 pair each half shifts by its own amount, and the low half
+fills with its own sign instead of taking bits from the high half. The unit
+carries n in 6 bits from its own decode to RS. It took 7 bits and a seventh
+shifter stage while SHIFT was unsigned and n could reach 94.
 
 The half bit (the bit just below the result) and the sticky bit (any bit below
 that) are picked from the value before the shift, by comparing each bit's
 position with the shift. Past the top of the value the half bit is a copy of
-the sign. The increment for each rounding mode is listed below.
+the sign. Only a Q15 half can get there, because its n reaches 46 on a 40-bit
+half. At n = 0 both bits are zero, so no mode rounds. The increment for each
+rounding mode is listed below.
 
 ============ ======================================================
 Rounding     Increment
@@ -257,6 +268,7 @@ Assertion                    Meaning
 ``OpndFuncKnown``,           instruction, and the decoder's ``wr_vd`` agrees
 ``OpndSrcDefined``,          with the unit's own idea of which functions write
 ``OpndWriteMatchesDecode``   VD
+``OpndReadoutShiftLegal``    No readout arrives with F + SHIFT below 0
 ``Q31ShiftsAgree``           Both halves shift alike for a Q31 value
 ``SaturateOnlyWhenEnabled``  The flag is set only when saturating
 ============================ ===================================================
@@ -268,9 +280,12 @@ Unit test
 the specification. The model works on 128-bit signed numbers. It forms the
 exact product, keeps the accumulators as 80-bit fields, and rounds from the
 definitions in the rounding table (for example half up as floor((x + 2^(n-1))
-/ 2^n)). Before the run it checks itself against 36 hand-worked answers, such
-as the ties 1.5, 2.5, -1.5 and -2.5 under the rounding modes, -1.0 squared and
-the readout of an accumulator holding -1 LSB.
+/ 2^n)). The readout shift is n = F + SHIFT with SHIFT read as a signed
+field, and the model stops the run if a readout ever comes with n below 0.
+Before the run it checks itself against 52 hand-worked answers, such as the
+ties 1.5, 2.5, -1.5 and -2.5 under the rounding modes, -1.0 squared, the
+readout of an accumulator holding -1 LSB, readouts at n = 0 and at n = 62 and
+46, and the Q2.30 coefficient 1.5 times 0.5 read out with SHIFT -1 as 0.75.
 
 Operands lean on full scale, -1.0, zero, powers of two (which give exact ties)
 and their Q15 versions. Tags are given out in program order, with at most 15
@@ -290,16 +305,24 @@ Horizon hold         Three instructions of 8 groups at full rate, in both
                      for that many cycles from its first group's horizon check.
                      The test fails if ``opnd_ready_o`` drops or if that
                      group's write request is not delayed by exactly the hold
-Readout              VRDACC at every SHIFT from 0 to 63, every rounding mode and
-                     both saturation choices, from the instruction and the mode
+Readout              Every legal SHIFT of both formats (n from 0 to 62 in Q31
+                     and 0 to 46 in Q15), each with every rounding mode and
+                     saturation on and off, taken in turn by VMUL, VRDACC and
+                     the MAC forms with WB. Rounding and saturation come from
+                     the instruction or from the mode, and the other source
+                     holds the opposite choice
 Accumulator vectors  64 instructions at VL 8 on all eight vectors
 Random               4,000 instructions of every function and format, random
                      VL, operand source, WB, SHIFT, bubbles, grant stalls and
-                     horizon periods
+                     horizon periods. A readout takes a legal SHIFT, often -1
+                     to -3, and any other function takes any SHIFT from -32
+                     to 31, which must not change its result
 Squash               1,500 random instructions with loads holding the horizon,
                      and in any cycle with a load in the window a 4% chance of
                      a squash
-Contents             Readouts of all entries in Q31 and Q15
+Contents             Readouts of all entries with floor rounding and wrap, at
+                     n = 0, 32 and 48 in Q31 and n = 0, 16 and 24 in Q15, which
+                     together show every bit
 ==================== ===========================================================
 
 Every granted write is compared with the model (tag, register, group, mask and
@@ -308,23 +331,27 @@ and that an ungranted request does not change. ``done_o`` must come in order,
 after the instruction's last write. A saturation pulse must follow a write with
 a saturated lane within two cycles, and none may come otherwise. ``busy_o``
 must be high while a write or a done is owed. The run fails when a function
-and format pair, a rounding mode, a saturation choice, an operand source, a
-readout shift or an accumulator vector at VL 8 is never used, or when there
-are too few saturations, partial groups, grant stalls or horizon waits.
+and format pair, a rounding mode, a saturation choice, an operand source or
+an accumulator vector at VL 8 is never used, or when there are too few
+saturations, partial groups, grant stalls or horizon waits. It also fails
+when a legal n of either format is never read out, when a readout kind
+(VMUL, VRDACC or WB) never gets a negative SHIFT under one of the rounding
+modes with saturation on or off, or when a readout kind misses n = 0 or the
+largest n in either format.
 
-In the squash phase the squash point is drawn at random behind the oldest
-load: that load or a younger instruction, and for a fixed-point instruction
-one of its groups up to the next one to be sent, with random lanes kept in
-half of the cases. Every group accepted before the squash was behind the load,
-so none of the dropped ones can have reached AC. The model drops the expected
-writes and done pulses at or past the point, cuts the write of the squashed
-group to its kept lanes, and puts back every accumulator entry that a dropped
-group changed, from a log kept per group and lane. Older groups must still
-write and finish as before. As after a trap, nothing new is sent until every
-kept group has landed, and then all entries are read in Q31 (SHIFT 0 and 17)
-and Q15, so a dropped group that changed an entry shows at once. The run
-fails with fewer than 120 squashes, or too few that dropped accepted groups,
-dropped four or more, kept part of a group, or had older writes still owed.
+In the squash phase the squash point is drawn at random behind the oldest load:
+that load or a younger instruction, and for a fixed-point instruction one of
+its groups up to the next one to be sent, with random lanes kept in half of the
+cases. Every group accepted before the squash was behind the load, so none of
+the dropped ones can have reached AC. The model drops the expected writes and
+done pulses at or past the point, cuts the write of the squashed group to its
+kept lanes, and puts back every accumulator entry that a dropped group changed,
+from a log kept per group and lane. Older groups must still write and finish as
+before. As after a trap, nothing new is sent until every kept group has landed,
+and then all entries are read in Q31 at n = 0, 32 and 48 and in Q15 at n = 15,
+so a dropped group that changed an entry shows at once. The run fails with
+fewer than 120 squashes, or too few that dropped accepted groups, dropped four
+or more, kept part of a group, or had older writes still owed.
 
 As a check of the testbench itself, 23 one-line faults were put into copies of
 the earlier RTL (rounding, entry mapping, Q15 carry cut, horizon gating,
@@ -337,21 +364,23 @@ been run again on the present RTL.
 Area
 ----
 
-``make synth UNIT=nvp_mac`` counts 151,924 cells (12,986 flops), against a
-budget of 160,000. A lane takes about 18,500 of them and the shared control
-3,745.
+``make synth UNIT=nvp_mac`` counts 150,925 cells (12,970 flops), against a
+budget of 160,000. A lane takes about 18,400 of them and the shared control
+3,733. The same command counted 151,618 cells with the unsigned SHIFT, so the
+six-stage shifter and the narrower shift amounts save 693 cells. The table
+gives lane 0.
 
 ==================================== =========
 Part of one lane                     Cells
 ==================================== =========
 Booth trees (cross, high, low)       5,273
-Their final adders and the M2 adder  1,050
+Their final adders and the M2 adder  1,040
 M1 registers (nvp_mac_mul)           644
-Lane registers, M2 queue entries,    7,523
+Lane registers, M2 queue entries,    7,516
 accumulator entries and selects
 AC adder                             609
 ALU with its adder                   966
-Readout with its increment           2,413
+Readout with its increment           2,406
 ==================================== =========
 
 Before this design the same command counted 256,035 cells. Most of the

@@ -31,8 +31,9 @@ unit-issue          The three scoreboard rules, group order, horizon and
 unit-vrf            Every operand against a register file model, age order of
                     grants, progress of the oldest, full rate without conflicts
 unit-mac            Every fixed-point function in both formats, every rounding
-                    and saturation choice, readout shifts, accumulator mapping,
-                    write-grant and horizon stalls
+                    and saturation choice, every legal readout shift with
+                    negative SHIFT included, accumulator mapping, write-grant
+                    and horizon stalls
 unit-fma            Every binary32 function under every rounding mode with and
                     without flush-to-zero against SoftFloat: special values,
                     over a million random elements, write-grant and horizon
