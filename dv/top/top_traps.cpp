@@ -90,7 +90,7 @@ constexpr uint64_t kClearCommits = 2;
 constexpr uint32_t kProbeSum = 28;
 
 // Every bit of accumulator vector 0 at VL 64, against the model, after the run. The three
-// readouts of with_readout see bits 15 to 79. No readout shifts by less than 15, so we add
+// readouts of with_readout see bits 15 to 79. None of them shifts by less than 15, so we add
 // 2^15 - L to each entry, L being the model's bits 0 to 14, and read bits 15 to 30 again: they
 // step up by one only if the design's L is at least the model's. A second pass with one less
 // steps up only if it is above. VMSU takes each sum back out, which is exact because
