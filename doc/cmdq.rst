@@ -179,4 +179,5 @@ both kinds of refused write, an IDLE interrupt, or the planned number of
 resets. Sixteen one-line faults were applied by hand to copies of the RTL
 (decode flags and loop limits, pointer updates, refusal and set-over-clear
 rules, reset values), and the test catches each of them. That run is not part
-of CI.
+of CI. A copy of decode without the readout shift rule, a deliberate fault run
+on the present RTL, fails in the rejection phase.

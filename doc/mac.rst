@@ -194,7 +194,9 @@ shifter starts from a register. One 80-bit shifter of six stages serves both
 formats. For a Q15 pair each half shifts by its own amount, and the low half
 fills with its own sign instead of taking bits from the high half. The unit
 carries n in 6 bits from its own decode to RS. It took 7 bits and a seventh
-shifter stage while SHIFT was unsigned and n could reach 94.
+shifter stage while SHIFT was unsigned and n could reach 94. Note that F plus
+a zero-extended SHIFT gives the same 6 bits, because every legal n is below
+64, so only decode and ``OpndReadoutShiftLegal`` read the sign.
 
 The half bit (the bit just below the result) and the sticky bit (any bit below
 that) are picked from the value before the shift, by comparing each bit's
@@ -359,7 +361,10 @@ element operand, lane mask, skid register, flag mask, done and busy) and run
 against this test. 22 were caught, the horizon fault by the ``WrReqAllowed``
 assertion and the others by the testbench. The one that passed moved the VSHL
 shift inside the widening cast, which was equivalent. These faults have not
-been run again on the present RTL.
+been run again on the present RTL. Two deliberate faults of the signed SHIFT
+were run on copies of the present RTL. A Q15 high half that loses its sign as
+the half bit past its top fails the readout phase, and a SHIFT read as
+unsigned stops the run at ``OpndReadoutShiftLegal``.
 
 Area
 ----
