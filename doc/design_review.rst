@@ -144,9 +144,15 @@ in the last full ``make test`` run on this tree.
      - A load that shares no word with an older indexed store, but lies inside the store's word range, waits until the store drains, and the specification did not say so
      - The specification states which loads wait, until when, and that younger groups wait behind them (see "Loads behind waiting stores")
      - None yet. The top-level case ``lsu_store_hold`` will check the hold of an overlapping load, of a load inside the range only, and the absence of a hold outside it
+   * - 5-1
+     - Medium
+     - A Q2.30 equalizer coefficient times a Q31 sample lands in the accumulator at half the weight of a Q31 product. The readout could only shift right, so the equalizer kernel took every product twice
+     - SHIFT is signed, -32 to 31, and a readout shifts right by n = F + SHIFT, from 0 to 62 in Q31 and 0 to 46 in Q15. The Q2.30 product reads out with SHIFT -1. A readout with n below 0 is an undefined encoding, and decode rejects it
+     - ``unit-mac`` (every legal SHIFT of both formats on VMUL, VRDACC and WB readouts under every rounding mode with saturation on and off, n = 0 and the largest n); ``unit-cmdq`` (Q31 SHIFT -31 and Q15 SHIFT -15 accepted, -32 and -16 rejected, SHIFT -32 accepted on VADD and on VMAC without WB); ``biquad_eq``, ``biquad_eq_axi`` and ``biquad-eq-accuracy``, in which the Q2.30 sections read out with SHIFT -1 and the Q3.29 high shelf with SHIFT -2; ``readout_shift_q31``, ``readout_shift_q15`` and ``readout_shift_rejected``
 
 
 Rows R1 to R12 come from the first review, rows 2-1 to 2-5 from the second, and
 rows 3-1 to 3-6 from the review of the AXI4 slave that accepts addresses ahead
 of its data. Rows 4-1 and 4-2 record gaps found when the specification was
-read against nvp_lsu.
+read against nvp_lsu. Row 5-1 records a change of the specification rather
+than a review finding.
