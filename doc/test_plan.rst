@@ -552,22 +552,11 @@ Accumulators
 
 The design's accumulators have no backdoor, so we read them with instructions.
 Every trap program starts by clearing accumulator vector 0 at VL 64, which
-covers all eight entries of every lane, and ends with three readouts of it
-with floor rounding and wrap: bits 31 to 62 and 48 to 79 in Q31 format and
-bits 15 to 30 of the low half in Q15 format.
-
-No readout shifts by less than 15, so bits 0 to 14 are checked by a probe that
-the harness sends once the program has finished. It takes L, bits 0 to 14 of
-each entry in the model, builds the vector 2^15 - L with VINS, adds it to the
-accumulators with a Q31 VMAC by the scalar 1, reads bits 15 to 30 again and
-takes the sum back out with VMSU. Those bits step up by one exactly when the
-design's L is at least the model's. A second pass with 2^15 - L - 1 steps up
-exactly when it is above, so the two readouts together compare all 15 bits.
-VMSU restores every entry exactly, because accumulation wraps modulo 2^80, and
-the probe writes only v25 to v31, which the model tracks. The probe also
-repeats the three readouts, so it covers all 80 bits by itself. For example,
-an entry whose model value ends in 0x1234 gets 0x8000 - 0x1234 = 0x6DCC added,
-which carries into bit 15 in the model and must carry in the design too.
+covers all eight entries of every lane, and ends with three Q31 readouts of it
+with floor rounding and wrap, at n = 0 (SHIFT -31), n = 31 and n = 48. They
+give bits 0 to 31, 31 to 62 and 48 to 79, so every bit of every entry is
+compared. The probe that the harness sends after an aborted run is the same
+three readouts into other registers.
 
 While the unit is trapped no instruction can run ahead of the trapping one,
 so a readout cannot be taken at the trap point and the run then resumed.

@@ -1,5 +1,6 @@
 // Top-level trap cases
 #include <algorithm>
+#include <array>
 #include <functional>
 #include <utility>
 #include <cstdio>
@@ -56,26 +57,27 @@ void set_register(Program& program, uint32_t reg, uint32_t seed) {
   }
 }
 
-// The design's accumulators are seen only through readouts, so every trap program ends with
-// three of them at VL 64, which covers all eight entries of every lane: bits 31 to 62 and 48
-// to 79 as Q31, and bits 15 to 30 of the low half as Q15. Bits 0 to 14 are checked by the
-// probe that runs after the program (accumulator_probe). The accumulators are not reset, so
-// the program starts by clearing them.
-Program with_readout(Program program) {
-  program.commands.insert(program.commands.begin(),
-                          {setvl(64), vmacs(0, 0, 0, 0, kSrcScalar, 0)});
+// The design's accumulators are seen only through readouts. Three Q31 readouts of accumulator
+// vector 0 at VL 64, unrounded and wrapped, cover all 80 bits of every entry of every lane:
+// n = 0 gives bits 0 to 31, n = 31 bits 31 to 62 and n = 48 bits 48 to 79.
+void read_accumulators(std::vector<Command>& c, const std::array<uint32_t, 3>& registers) {
   MacOptions raw;
   raw.rnd = kFloor;
   raw.sat = 0;
-  MacOptions high = raw;
-  high.shift = 17;
-  MacOptions low = raw;
-  low.q15 = true;
-  auto& c = program.commands;
   c.push_back(setvl(64));
-  c.push_back(vrdacc(29, 0, raw));
-  c.push_back(vrdacc(30, 0, high));
-  c.push_back(vrdacc(31, 0, low));
+  for (size_t index = 0; index < registers.size(); ++index) {
+    MacOptions readout = raw;
+    readout.shift = std::array<int32_t, 3>{-31, 0, 17}[index];
+    c.push_back(vrdacc(registers[index], 0, readout));
+  }
+}
+
+// Every trap program ends with the readouts. The accumulators are not reset, so the program
+// starts by clearing them.
+Program with_readout(Program program) {
+  program.commands.insert(program.commands.begin(),
+                          {setvl(64), vmacs(0, 0, 0, 0, kSrcScalar, 0)});
+  read_accumulators(program.commands, {29, 30, 31});
   return program;
 }
 
@@ -87,43 +89,12 @@ struct Step {
 
 // Commands of with_readout ahead of the program: the accumulators are defined once both commit
 constexpr uint64_t kClearCommits = 2;
-constexpr uint32_t kProbeSum = 28;
 
-// Every bit of accumulator vector 0 at VL 64, against the model, after the run. The three
-// readouts of with_readout see bits 15 to 79. None of them shifts by less than 15, so we add
-// 2^15 - L to each entry, L being the model's bits 0 to 14, and read bits 15 to 30 again: they
-// step up by one only if the design's L is at least the model's. A second pass with one less
-// steps up only if it is above. VMSU takes each sum back out, which is exact because
-// accumulation wraps modulo 2^80.
-Program accumulator_probe(const Model& model) {
+// The same readouts into other registers, after a run that was aborted at a trap point
+Program accumulator_probe() {
   Program p;
   p.name = "accumulator_probe";
-  MacOptions raw;
-  raw.rnd = kFloor;
-  raw.sat = 0;
-  MacOptions high = raw;
-  high.shift = 17;
-  MacOptions low = raw;
-  low.q15 = true;
-
-  auto& c = p.commands;
-  c.push_back(setvl(64));
-  c.push_back(vrdacc(31, 0, raw));
-  c.push_back(vrdacc(30, 0, high));
-  c.push_back(vrdacc(29, 0, low));
-  for (uint32_t elem = 0; elem < kElems; ++elem) {
-    uint64_t bits = 0;
-    uint16_t top = 0;
-    model.accumulator(0, static_cast<int>(elem), bits, top);
-    c.push_back(vins(kProbeSum, kProbeSum, elem, 0x8000u - static_cast<uint32_t>(bits & 0x7FFF)));
-  }
-  for (uint32_t readout : {27u, 26u}) {
-    c.push_back(vmac(0, kProbeSum, 0, 0, kSrcScalar, 1));
-    c.push_back(vrdacc(readout, 0, low));
-    c.push_back(vmsu(0, kProbeSum, 0, 0, kSrcScalar, 1));
-    c.push_back(valu(kVsub, kProbeSum, kProbeSum, 0, kSrcScalar, 1, raw));
-  }
-  c.push_back(vrdacc(25, 0, low));
+  read_accumulators(p.commands, {31, 30, 29});
   return p;
 }
 
@@ -132,7 +103,7 @@ Program accumulator_probe(const Model& model) {
 bool probe_accumulators(TopBench& bench, uint64_t& probed) {
   if (!bench.model() || bench.reset_hit() || bench.model()->commits() < kClearCommits) return true;
   probed++;
-  bench.append(accumulator_probe(*bench.model()));
+  bench.append(accumulator_probe());
   return bench.run(kCycleBound);
 }
 
