@@ -11,7 +11,8 @@ module nvp_formal_top
     parameter int unsigned Regs   = 4,
     parameter int unsigned Groups = 2,
     parameter int unsigned Depth  = 2,
-    parameter bit          Abort  = 1'b1
+    parameter bit          Abort  = 1'b1,
+    parameter bit          Traps  = 1'b1
 ) (
     input logic clk_i,
 
@@ -261,10 +262,10 @@ module nvp_formal_top
       .drain_o              (drain),
       .restart_o            (restart),
       .cmd_hold_o           (),
-      .irq_req_i            (irq_req_i),
-      .halt_req_i           (halt_req_i),
+      .irq_req_i            (Traps && irq_req_i),
+      .halt_req_i           (Traps && halt_req_i),
       .resume_req_i         (resume_req_i),
-      .abort_req_i          (Abort && abort_req_i),
+      .abort_req_i          (Traps && Abort && abort_req_i),
       .quiescent_i          (quiescent),
       .trapped_o            (),
       .halted_o             (),
@@ -298,7 +299,7 @@ module nvp_formal_top
         .rst_ni        (rst_n),
         .take_i        (take_i[f]),
         .clear_go_i    (clear_go_i[f]),
-        .fault_i       (fault_i[f]),
+        .fault_i       (Traps && fault_i[f]),
         .fault_lane_i  (fault_lane_i[f]),
         .write_go_i    (write_go_i[f]),
         .effect_go_i   (effect_go_i[f]),
@@ -363,6 +364,7 @@ module nvp_formal_top
   reg_t [Slots-1:0] vd_q;
   logic [Slots-1:0][1:0] dest_q;
   logic [Slots-1:0][Groups-1:0][Lanes-1:0] lanes_q;
+  logic [Slots-1:0] trap_q;
 
   logic disp_fire;
   nvp_tag_t [Slots-1:0] rec_tag;
@@ -436,6 +438,7 @@ module nvp_formal_top
       vd_q <= '0;
       dest_q <= '0;
       lanes_q <= '0;
+      trap_q <= '0;
     end else begin
       // clears
       for (int p = 0; p < NVP_CPORTS; p++) begin
@@ -478,6 +481,7 @@ module nvp_formal_top
                     (lanes_q[j][g] & squash.keep[Lanes-1:0]) == '0)) begin
                   has_q[j][g] <= 1'b0;
                 end
+                if (g == int'(squash.group)) lanes_q[j][g] <= lanes_q[j][g] & squash.keep[Lanes-1:0];
               end
               cleared_q[j] <= '1;
             end else begin
@@ -500,6 +504,7 @@ module nvp_formal_top
         vd_q[dispatched.tag[SlotW-1:0]] <= reg_t'(disp.uop.vd);
         dest_q[dispatched.tag[SlotW-1:0]] <= {disp.uop.wr_vd1, disp.uop.wr_vd};
         lanes_q[dispatched.tag[SlotW-1:0]] <= disp_lanes;
+        trap_q[dispatched.tag[SlotW-1:0]] <= disp_may_trap;
       end
     end
   end
@@ -791,5 +796,482 @@ module nvp_formal_top
   assert property (@(posedge clk_i) !rst_n || !disp_fire || dispatched.tag == ghost_tail_q);
   DispatchFreeRecord :
   assert property (@(posedge clk_i) !rst_n || !disp_fire || !live_q[dispatched.tag[SlotW-1:0]]);
+
+  // Design state against the records
+  // An issued group that has not landed sits either in a collector entry or
+  // in a job of its unit, and each unit keeps its groups in program order.
+  // Together with the Invariant* properties above these make the read and
+  // write properties inductive.
+  typedef logic [NVP_GROUP_W:0] count_t;
+
+  logic [Slots-1:0] issue_live;
+  count_t [Slots-1:0] issue_groups;
+  logic [Slots-1:0] issue_started;
+  logic [Slots-1:0] issue_done;
+  nvp_dispatch_t [Slots-1:0] issue_payload;
+  logic [Regs-1:0][Groups-1:0] ready;
+
+  assign issue_live = u_issue.live;
+
+  // The trapping instruction leaves nvp_issue's window with the squash, and
+  // its record stays at the tail until its kept groups have landed
+  logic [Slots-1:0] remnant;
+
+  for (genvar j = 0; j < Slots; j++) begin : g_remnant
+    assign remnant[j] = live_q[j] && !issue_live[j] && rec_tag[j] == ghost_tail_q;
+  end
+  assign issue_groups = u_issue.groups_q;
+  assign issue_started = u_issue.started_q;
+  assign issue_done = u_issue.done_q;
+  assign issue_payload = u_issue.payload_q;
+  assign ready = u_issue.u_scoreboard.ready_q;
+
+  function automatic int unsigned unit_port(nvp_dispatch_t entry);
+    unique case (entry.uop.unit)
+      NVP_UNIT_MAC:  return NVP_FU_MAC;
+      NVP_UNIT_FMA:  return NVP_FU_FMA;
+      NVP_UNIT_ROT:  return NVP_FU_ROT;
+      NVP_UNIT_PERM: return NVP_FU_PERM;
+      NVP_UNIT_LSU:  return NVP_FU_LSU;
+      default:       return NVP_FUS;
+    endcase
+  endfunction
+
+  function automatic logic entry_may_trap(nvp_dispatch_t entry);
+    return entry.uop.unit == NVP_UNIT_LSU ||
+        (entry.uop.unit == NVP_UNIT_FMA && (entry.mode.trap_ovf || entry.mode.trap_inv)) ||
+        (entry.uop.unit == NVP_UNIT_PERM && entry.uop.func == 5'(NVP_PERM_VMVS));
+  endfunction
+
+  // The fields of a dispatch record that the unit stand-ins read
+  function automatic logic view_matches(nvp_dispatch_t held, nvp_dispatch_t view);
+    return held.uop.unit == view.uop.unit && held.uop.func == view.uop.func &&
+        reg_t'(held.uop.vd) == reg_t'(view.uop.vd) && held.uop.wr_vd == view.uop.wr_vd &&
+        held.uop.wr_vd1 == view.uop.wr_vd1 && held.mode.trap_ovf == view.mode.trap_ovf &&
+        held.mode.trap_inv == view.mode.trap_inv;
+  endfunction
+
+  // Program order of two groups
+  function automatic logic group_before(nvp_tag_t tag_a, logic [NVP_GROUP_W-1:0] group_a,
+                                        nvp_tag_t tag_b, logic [NVP_GROUP_W-1:0] group_b);
+    return nvp_older(tag_a, tag_b) || (tag_a == tag_b && group_a < group_b);
+  endfunction
+
+  // Records
+  for (genvar j = 0; j < Slots; j++) begin : g_record_check
+    logic [SlotW-1:0] age;
+    logic tracked;
+    logic groups_match;
+    logic fields_match;
+    logic flow;
+
+    assign age = SlotW'(j) - issue_head[SlotW-1:0];
+    assign tracked = issue_live[j];
+
+    // lanes nvp_issue will send with each group it has not issued
+    logic [Groups-1:0][Lanes-1:0] issue_lanes;
+
+    always_comb begin
+      for (int g = 0; g < Groups; g++) begin
+        issue_lanes[g] = '1;
+        if (count_t'(g) + 1'b1 == issue_groups[j]) begin
+          issue_lanes[g] &= issue_payload[j].last_mask[Lanes-1:0];
+        end
+        if (!issue_started[j] && count_t'(g) == issue_next[j]) begin
+          issue_lanes[g] &= Lanes'({Lanes{1'b1}} << u_issue.start_lane_q[j]);
+        end
+      end
+    end
+
+    always_comb begin
+      groups_match = (issue_next[j] <= issue_groups[j] || has_q[j] == '0) &&
+          issue_groups[j] <= count_t'(Groups) &&
+          issue_started[j] == (issued_q[j] != '0);
+      for (int g = 0; g < Groups; g++) begin
+        if (issued_q[j][g] != (has_q[j][g] && count_t'(g) < issue_next[j])) groups_match = 1'b0;
+        if ((count_t'(g) >= issue_next[j] && count_t'(g) < issue_groups[j]) !=
+            (has_q[j][g] && !issued_q[j][g])) begin
+          groups_match = 1'b0;
+        end
+        if (has_q[j][g] && !issued_q[j][g] && lanes_q[j][g] != issue_lanes[g]) groups_match = 1'b0;
+      end
+    end
+
+    assign fields_match = issue_payload[j].uop.wr_vd == dest_q[j][0] &&
+        issue_payload[j].uop.wr_vd1 == dest_q[j][1] &&
+        reg_t'(issue_payload[j].uop.vd) == vd_q[j] &&
+        entry_may_trap(issue_payload[j]) == trap_q[j] &&
+        u_issue.elem_en_q[j] == issue_payload[j].uop.rd_elem &&
+        GroupW'(u_issue.elem_group_q[j]) ==
+            GroupW'(issue_payload[j].addr[NVP_ELEM_W-1:NVP_LANE_W]) &&
+        (has_q[j] == '0 || unit_port(issue_payload[j]) < NVP_FUS) &&
+        (!dest_q[j][1] || (dest_q[j][0] && (unit_port(issue_payload[j]) == NVP_FU_ROT ||
+                                            unit_port(issue_payload[j]) == NVP_FU_PERM)));
+
+    always_comb begin
+      flow = ((landed_q[j] | written_q[j][0] | written_q[j][1]) & ~issued_q[j]) == '0 &&
+          ((landed_q[j] | written_q[j][0] | written_q[j][1]) & ~cleared_q[j]) == '0 &&
+          (~has_q[j] & ~cleared_q[j]) == '0 && (trap_q[j] || &cleared_q[j]);
+      for (int g = 0; g < Groups; g++) begin
+        if (landed_q[j][g] && ((dest_q[j][0] && !written_q[j][0][g]) ||
+                               (dest_q[j][1] && !written_q[j][1][g]))) begin
+          flow = 1'b0;
+        end
+        if (has_q[j][g] && !issued_q[j][g] && cleared_q[j][g] == trap_q[j]) flow = 1'b0;
+      end
+    end
+
+    InvariantRecordTag :
+    assert property (@(posedge clk_i) !rst_n || !issue_live[j] ||
+        rec_tag[j] == issue_head + nvp_tag_t'(age));
+    InvariantRecordInWindow :
+    assert property (@(posedge clk_i) !rst_n || !live_q[j] || finished[j] || issue_live[j] ||
+        (remnant[j] && (has_q[j] & ~issued_q[j]) == '0 && &cleared_q[j]));
+    InvariantRecordLive :
+    assert property (@(posedge clk_i) !rst_n || !issue_live[j] || live_q[j] || finished[j]);
+    InvariantRecordGroups :
+    assert property (@(posedge clk_i) !rst_n || !tracked || groups_match);
+    InvariantRecordFields :
+    assert property (@(posedge clk_i) !rst_n || !tracked || fields_match);
+    InvariantRecordDone :
+    assert property (@(posedge clk_i) !rst_n || !tracked || !issue_done[j] ||
+        (has_q[j] & ~landed_q[j]) == '0);
+    InvariantRecordFlow :
+    assert property (@(posedge clk_i) !rst_n || !(live_q[j] || issue_live[j]) || flow);
+  end
+
+  // Rule 1 of the scoreboard as the records see it: a younger record never
+  // has a group issued that an older one has not
+  logic order_bad;
+
+  always_comb begin
+    order_bad = 1'b0;
+    for (int j = 0; j < Slots; j++) begin
+      for (int k = 0; k < Slots; k++) begin
+        if (live_q[j] && live_q[k] && nvp_older(rec_tag[j], rec_tag[k]) &&
+            (has_q[j] & ~issued_q[j] & issued_q[k]) != '0) begin
+          order_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  InvariantGroupOrder :
+  assert property (@(posedge clk_i) !rst_n || !order_bad);
+
+  // Ready bits: a group that an issued record still owes is not ready, and
+  // at most one issued record owes it
+  logic ready_bad;
+  logic writer_twice;
+
+  always_comb begin
+    ready_bad = 1'b0;
+    writer_twice = 1'b0;
+    for (int r = 0; r < Regs; r++) begin
+      for (int g = 0; g < Groups; g++) begin
+        logic seen;
+        seen = 1'b0;
+        for (int j = 0; j < Slots; j++) begin
+          if (issued_q[j][g] && owes(j, reg_t'(r), g, live_q, has_q, written_q, vd_q, dest_q)) begin
+            if (ready[r][g]) ready_bad = 1'b1;
+            if (seen) writer_twice = 1'b1;
+            seen = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  InvariantReadyBits :
+  assert property (@(posedge clk_i) !rst_n || !ready_bad);
+  InvariantOneWriter :
+  assert property (@(posedge clk_i) !rst_n || !writer_twice);
+
+  // A group in a collector entry or a unit job, checked against its record
+  function automatic logic group_matches(nvp_tag_t tag, logic [NVP_GROUP_W-1:0] group,
+                                         logic [Lanes-1:0] mask, logic last, int unsigned f);
+    logic [SlotW-1:0] slot;
+    slot = tag[SlotW-1:0];
+    return same_record(tag, live_q, phase_q) && (issue_live[slot] || remnant[slot]) &&
+        int'(group) < Groups &&
+        has_q[slot][GroupW'(group)] && issued_q[slot][GroupW'(group)] &&
+        !landed_q[slot][GroupW'(group)] && mask == lanes_q[slot][GroupW'(group)] &&
+        last == (count_t'(group) + 1'b1 == issue_groups[slot]) &&
+        unit_port(issue_payload[slot]) == f;
+  endfunction
+
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_place_check
+    localparam int unsigned Entries = 2;
+    localparam int unsigned Jobs = Depth;
+
+    // issue queue
+    logic [SlotW:0] queue_read;
+    logic [SlotW:0] queue_write;
+    logic [Slots-1:0][SlotW-1:0] queue_slots;
+    logic queue_ok;
+
+    assign queue_read = u_issue.g_unit[f].u_queue.read_q;
+    assign queue_write = u_issue.g_unit[f].u_queue.write_q;
+    assign queue_slots = u_issue.g_unit[f].u_queue.slots_q;
+
+    always_comb begin
+      logic [SlotW:0] fill;
+      logic [SlotW-1:0] slot;
+      logic [SlotW-1:0] previous;
+      logic previous_live;
+      fill = queue_write - queue_read;
+      queue_ok = fill <= (SlotW + 1)'(Slots);
+      previous = '0;
+      previous_live = 1'b0;
+      for (int i = 0; i < Slots; i++) begin
+        if ((SlotW + 1)'(i) < fill) begin
+          slot = queue_slots[SlotW'(queue_read[SlotW-1:0] + SlotW'(i))];
+          if (issue_live[slot]) begin
+            if (unit_port(issue_payload[slot]) != f || issue_next[slot] >= issue_groups[slot]) begin
+              queue_ok = 1'b0;
+            end
+            if (previous_live && SlotW'(slot - issue_head[SlotW-1:0]) <=
+                SlotW'(previous - issue_head[SlotW-1:0])) begin
+              queue_ok = 1'b0;
+            end
+          end else if (!Traps) begin
+            queue_ok = 1'b0;
+          end
+          previous = slot;
+          previous_live = issue_live[slot];
+        end
+      end
+    end
+
+    InvariantQueue :
+    assert property (@(posedge clk_i) !rst_n || queue_ok);
+
+    // collector
+    logic [1:0] collect_count;
+    logic collect_fill;
+    logic collect_head;
+    logic [Entries-1:0] collect_full;
+    logic [Entries-1:0] collect_killed;
+    logic collect_seal;
+    logic collect_seal_entry;
+    nvp_group_t [Entries-1:0] collect_grp;
+    logic read_started;
+    logic [Entries-1:0] occupied;
+    logic [1:0] occupied_count;
+    logic collect_ok;
+
+    assign collect_count = u_vrf.g_unit[f].u_collect.count_q;
+    assign collect_fill = u_vrf.g_unit[f].u_collect.fill_q;
+    assign collect_head = u_vrf.g_unit[f].u_collect.head_q;
+    assign collect_full = u_vrf.g_unit[f].u_collect.full_q;
+    assign collect_killed = u_vrf.g_unit[f].u_collect.killed_q;
+    assign collect_seal = u_vrf.g_unit[f].u_collect.seal_q;
+    assign collect_seal_entry = u_vrf.g_unit[f].u_collect.seal_entry_q;
+    assign collect_grp = u_vrf.g_unit[f].u_collect.grp_q;
+    assign read_started = u_vrf.u_read.done_q[f] != '0;
+
+    logic [Entries-1:0] entry_match;
+
+    for (genvar e = 0; e < Entries; e++) begin : g_entry
+      nvp_tag_t tag;
+      logic [GroupW-1:0] group;
+      logic [SlotW-1:0] slot;
+      logic known;
+      logic fresh;
+      logic same_view;
+
+      assign occupied[e] = collect_full[e] || (collect_seal && collect_seal_entry == 1'(e));
+      assign tag = collect_grp[e].tag;
+      assign group = GroupW'(collect_grp[e].group);
+      assign slot = tag[SlotW-1:0];
+      assign known = group_matches(
+          tag, collect_grp[e].group, collect_grp[e].mask[Lanes-1:0], collect_grp[e].last, f
+      );
+      assign fresh = !written_q[slot][0][group] && !written_q[slot][1][group] &&
+          (!trap_q[slot] || !cleared_q[slot][group]);
+      assign same_view = view_matches(collect_grp[e].disp, nvp_unit_view(f, issue_payload[slot]));
+      assign entry_match[e] = known && fresh && same_view;
+    end
+
+    assign occupied_count = 2'(occupied[0]) + 2'(occupied[1]);
+
+    always_comb begin
+      collect_ok = collect_count == occupied_count + 2'(read_started) &&
+          collect_count <= 2'(Entries) &&
+          collect_fill == collect_head + 1'(occupied_count) &&
+          (occupied_count != 2'd1 || occupied[collect_head]) &&
+          (!collect_seal || (!collect_full[collect_seal_entry] &&
+                             collect_seal_entry == collect_fill - 1'b1)) &&
+          (Traps || collect_killed == '0);
+      if ((occupied & ~collect_killed & ~entry_match) != '0) collect_ok = 1'b0;
+      if (occupied_count == 2'd2 && !(group_before(
+              collect_grp[collect_head].tag,
+              collect_grp[collect_head].group,
+              collect_grp[!collect_head].tag,
+              collect_grp[!collect_head].group
+          ))) begin
+        collect_ok = 1'b0;
+      end
+    end
+
+    InvariantCollector :
+    assert property (@(posedge clk_i) !rst_n || collect_ok);
+
+    // unit stand-in
+    logic [$clog2(Jobs+1)-1:0] job_count;
+    logic [Jobs-1:0] job_match;
+    logic unit_ok;
+
+    assign job_count = g_unit[f].u_unit.count_q;
+
+    for (genvar e = 0; e < Jobs; e++) begin : g_job
+      nvp_tag_t tag;
+      logic [NVP_GROUP_W-1:0] group;
+      logic [SlotW-1:0] slot;
+      nvp_dispatch_t view;
+      logic known;
+      logic fields;
+      logic order;
+      logic raised;
+
+      assign tag = g_unit[f].u_unit.job_q[e].tag;
+      assign group = g_unit[f].u_unit.job_q[e].group;
+      assign slot = tag[SlotW-1:0];
+      assign view = nvp_unit_view(f, issue_payload[slot]);
+      assign known = group_matches(
+          tag, group, g_unit[f].u_unit.job_q[e].mask, g_unit[f].u_unit.job_q[e].last, f
+      );
+      assign fields = g_unit[f].u_unit.job_q[e].written[0] == written_q[slot][0][GroupW'(group)] &&
+          g_unit[f].u_unit.job_q[e].written[1] == written_q[slot][1][GroupW'(group)] &&
+          g_unit[f].u_unit.job_q[e].vd == vd_q[slot] &&
+          g_unit[f].u_unit.job_q[e].wr_vd == dest_q[slot][0] &&
+          g_unit[f].u_unit.job_q[e].wr_vd1 == dest_q[slot][1] &&
+          g_unit[f].u_unit.job_q[e].check == trap_q[slot] &&
+          g_unit[f].u_unit.job_q[e].store ==
+              (f == NVP_FU_LSU && view.uop.func == 5'(NVP_LSU_VST)) &&
+          g_unit[f].u_unit.job_q[e].can_fault == (view.uop.unit != NVP_UNIT_PERM) &&
+          (g_unit[f].u_unit.job_q[e].check ?
+               g_unit[f].u_unit.job_q[e].checked == cleared_q[slot][GroupW'(group)] :
+               cleared_q[slot][GroupW'(group)]) &&
+          (Traps || !g_unit[f].u_unit.job_q[e].fault);
+
+      // program order against the job ahead, and the youngest job ahead of
+      // every collector entry
+      always_comb begin
+        order = 1'b1;
+        if (e > 0) begin
+          if (!group_before(g_unit[f].u_unit.job_q[(e>0)?e-1:0].tag,
+                            g_unit[f].u_unit.job_q[(e>0)?e-1:0].group, tag, group)) begin
+            order = 1'b0;
+          end
+        end
+        if (e + 1 == int'(job_count)) begin
+          for (int c = 0; c < Entries; c++) begin
+            if (occupied[c] && !collect_killed[c] &&
+                !group_before(tag, group, collect_grp[c].tag, collect_grp[c].group)) begin
+              order = 1'b0;
+            end
+          end
+        end
+      end
+
+      // a held write request stays allowed
+      assign raised = g_unit[f].u_unit.job_q[e].raised == '0 || (e == 0 &&
+          (g_unit[f].u_unit.job_q[e].raised & g_unit[f].u_unit.job_q[e].written) == '0 &&
+          cleared_q[slot][GroupW'(group)] && nvp_may_write(horizon, tag, group) &&
+          (g_unit[f].u_unit.job_q[e].raised &
+           ~{g_unit[f].u_unit.job_q[e].wr_vd1, g_unit[f].u_unit.job_q[e].wr_vd}) == '0 &&
+          (f == NVP_FU_ROT || !g_unit[f].u_unit.job_q[e].raised[1] ||
+           !g_unit[f].u_unit.job_q[e].wr_vd || g_unit[f].u_unit.job_q[e].written[0]));
+
+      assign job_match[e] = e >= int'(job_count) || (known && fields && order && raised);
+    end
+
+    assign unit_ok = int'(job_count) <= Jobs && &job_match &&
+        (Traps || !g_unit[f].u_unit.fault_held_q);
+
+    InvariantUnit :
+    assert property (@(posedge clk_i) !rst_n || unit_ok);
+
+    // Every issued group of the unit that has not landed is in one of the places above
+    logic [5:0] in_flight;
+    logic [5:0] placed;
+
+    always_comb begin
+      in_flight = '0;
+      for (int j = 0; j < Slots; j++) begin
+        if ((issue_live[j] || remnant[j]) && unit_port(issue_payload[j]) == f) begin
+          for (int g = 0; g < Groups; g++) begin
+            in_flight += 6'(has_q[j][g] && issued_q[j][g] && !landed_q[j][g]);
+          end
+        end
+      end
+      placed = 6'(job_count) + 6'(occupied[0] && !collect_killed[0]) +
+          6'(occupied[1] && !collect_killed[1]);
+    end
+
+    // The next group the issue queue offers comes after every placed group
+    logic [SlotW-1:0] queue_head;
+    logic head_after;
+
+    assign queue_head = queue_slots[queue_read[SlotW-1:0]];
+
+    always_comb begin
+      head_after = 1'b1;
+      if (queue_write != queue_read && issue_live[queue_head]) begin
+        for (int c = 0; c < Entries; c++) begin
+          if (occupied[c] && !collect_killed[c] && !group_before(
+                  collect_grp[c].tag,
+                  collect_grp[c].group,
+                  rec_tag[queue_head],
+                  NVP_GROUP_W'(issue_next[queue_head])
+              )) begin
+            head_after = 1'b0;
+          end
+        end
+        for (int e = 0; e < Jobs; e++) begin
+          if (e < int'(job_count) && !group_before(
+                  g_unit[f].u_unit.job_q[e].tag,
+                  g_unit[f].u_unit.job_q[e].group,
+                  rec_tag[queue_head],
+                  NVP_GROUP_W'(issue_next[queue_head])
+              )) begin
+            head_after = 1'b0;
+          end
+        end
+      end
+    end
+
+    InvariantQueueAfter :
+    assert property (@(posedge clk_i) !rst_n || head_after);
+
+    InvariantInFlight :
+    assert property (@(posedge clk_i) !rst_n || in_flight == placed);
+
+    // A done report waiting in the unit belongs to a record in the window
+    logic done_ok;
+
+    always_comb begin
+      done_ok = 1'b1;
+      for (int k = 0; k < 2; k++) begin
+        if (unit_done[f][k].valid && !(same_record(
+                unit_done[f][k].tag, live_q, phase_q
+            ) && (issue_live[unit_done[f][k].tag[SlotW-1:0]] || Traps) &&
+                (has_q[unit_done[f][k].tag[SlotW-1:0]] &
+                 ~landed_q[unit_done[f][k].tag[SlotW-1:0]]) == '0)) begin
+          done_ok = 1'b0;
+        end
+      end
+    end
+
+    InvariantDone :
+    assert property (@(posedge clk_i) !rst_n || done_ok);
+  end
+
+  // The trap controller stays in Run when nothing can trap
+  InvariantNoTrap :
+  assert property (@(posedge clk_i) !rst_n || Traps ||
+      (trap_state == 2'd0 && !u_trap.u_ctrl.drain_q && u_trap.u_ctrl.fault_q == '0 &&
+       !u_trap.u_ctrl.irq_q && !resume_next_q));
 
 endmodule
