@@ -189,7 +189,7 @@ test:
 # undecided or timed-out task counts as a failure.
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TASKS := pdr read write lanes abort
+FORMAL_TASKS := induct pdr read write squash places lanes abort
 FORMAL_SV := $(wildcard dv/formal/*.sv)
 
 formal:
@@ -205,13 +205,15 @@ formal:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$pass -gt 0 ] && [ $$fail -eq 0 ]
 
-# One line per task in results.txt, from the status sby leaves in its folder
+# One line per task in results.txt, from the status sby leaves in its folder,
+# with the task's wall-clock time. The induction goes first, as the longest.
 formal-proof: dv/formal/formal.sby $(FORMAL_SV) $(RTL_SRC)
 	@mkdir -p $(FORMAL_BUILD)
 	@printf '%s\n' $(FORMAL_TASKS) | xargs -P 4 -I{} sh -c \
 	  'cd dv/formal && $(SBY) -f -d $(CURDIR)/$(FORMAL_BUILD)/{} formal.sby {} > $(CURDIR)/$(FORMAL_BUILD)/{}.log 2>&1; true'
 	@for t in $(FORMAL_TASKS); do status=$$(cat $(FORMAL_BUILD)/$$t/status 2>/dev/null | cut -d' ' -f1); \
-	  if [ "$$status" = PASS ]; then echo "PASS formal-$$t" >> $(FORMAL_BUILD)/results.txt; \
+	  took=$$(grep -o 'Elapsed clock time.*([0-9]*)' $(FORMAL_BUILD)/$$t.log 2>/dev/null | grep -o '([0-9]*)' | tr -d '()'); \
+	  if [ "$$status" = PASS ]; then echo "PASS formal-$$t ($${took} s)" >> $(FORMAL_BUILD)/results.txt; \
 	  else echo "FAIL formal-$$t ($${status:-no status}, see $(FORMAL_BUILD)/$$t.log)" >> $(FORMAL_BUILD)/results.txt; fi; done
 
 $(FORMAL_BUILD)/sim/Vtb: dv/formal/tb.f $(FORMAL_SV) $(RTL_SRC)

@@ -1,42 +1,60 @@
-# Proofs on the formal harness. Each task keeps its own assertions, and all
-# but pdr and abort run with ABORT requests tied off.
+# Proofs on the formal harness. Each task keeps its own assertions. The
+# induction runs without traps, read, write, squash, places and lanes run with ABORT
+# requests tied off, and pdr and abort run with everything.
 [tasks]
+induct
 pdr
 read
 write
+squash
+places
 lanes
 abort
 
 [options]
+induct: mode prove
+induct: depth 2
 pdr: mode prove
 read: mode bmc
 read: depth 8
 write: mode bmc
 write: depth 10
+squash: mode bmc
+squash: depth 10
+places: mode bmc
+places: depth 6
 lanes: mode bmc
 lanes: depth 8
 abort: mode bmc
 abort: depth 10
-timeout 280
+timeout 420
 multiclock off
 
 [engines]
+induct: smtbmc yices
 pdr: abc pdr
 read: abc bmc3
 write: abc bmc3
+squash: abc bmc3
+places: abc bmc3
 lanes: abc bmc3
 abort: abc bmc3
 
 [script]
+induct: read_slang -DSYNTHESIS -G Abort=0 -G Traps=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
 read: read_slang -DSYNTHESIS -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
 write: read_slang -DSYNTHESIS -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+squash: read_slang -DSYNTHESIS -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+places: read_slang -DSYNTHESIS -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
 lanes: read_slang -DSYNTHESIS -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
 pdr: read_slang -DSYNTHESIS -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
 abort: read_slang -DSYNTHESIS -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
 prep -top nvp_formal_top
 pdr: chformal -assert -remove c:* c:*DispatchTag* %d
 read: chformal -assert -remove c:* c:*ReadAfterWrite* c:*WriteInOrder* %u %d
-write: chformal -assert -remove c:*ReadAfterWrite* c:*WriteInOrder* c:*ElementGroup* c:*NoGroupSkipped* %u %u %u
+write: chformal -assert -remove c:* c:*WriteOwnGroup* c:*WriteOnce* c:*WriteBehindHorizon* %u %u %d
+squash: chformal -assert -remove c:* c:*HorizonMatches* c:*Squash* c:*NothingLost* c:*IssueOwnGroup* c:*Dispatch* c:*InvariantTail* c:*InvariantCommit* c:*InvariantWindow* c:*InvariantMirror* c:*InvariantStopped* %u %u %u %u %u %u %u %u %u %d
+places: chformal -assert -remove c:* c:*InvariantRecord* c:*InvariantGroupOrder* c:*InvariantReadyBits* c:*InvariantOneWriter* c:*InvariantQueue* c:*InvariantCollector* c:*InvariantUnit* c:*InvariantDone* c:*InvariantInFlight* %u %u %u %u %u %u %u %u %d
 lanes: chformal -assert -remove c:* c:*ElementGroup* c:*NoGroupSkipped* %u %d
 abort: chformal -assert -remove c:* c:*IssueOwnGroup* c:*DispatchFreeRecord* %u %d
 

@@ -904,6 +904,7 @@ module nvp_formal_top
         u_issue.elem_en_q[j] == issue_payload[j].uop.rd_elem &&
         GroupW'(u_issue.elem_group_q[j]) ==
             GroupW'(issue_payload[j].addr[NVP_ELEM_W-1:NVP_LANE_W]) &&
+        int'(issue_payload[j].addr[NVP_ELEM_W-1:NVP_LANE_W]) < Groups &&
         (has_q[j] == '0 || unit_port(issue_payload[j]) < NVP_FUS) &&
         (!dest_q[j][1] || (dest_q[j][0] && (unit_port(issue_payload[j]) == NVP_FU_ROT ||
                                             unit_port(issue_payload[j]) == NVP_FU_PERM)));
@@ -932,7 +933,7 @@ module nvp_formal_top
     InvariantRecordGroups :
     assert property (@(posedge clk_i) !rst_n || !tracked || groups_match);
     InvariantRecordFields :
-    assert property (@(posedge clk_i) !rst_n || !tracked || fields_match);
+    assert property (@(posedge clk_i) !rst_n || !(tracked || remnant[j]) || fields_match);
     InvariantRecordDone :
     assert property (@(posedge clk_i) !rst_n || !tracked || !issue_done[j] ||
         (has_q[j] & ~landed_q[j]) == '0);
@@ -1272,6 +1273,6 @@ module nvp_formal_top
   InvariantNoTrap :
   assert property (@(posedge clk_i) !rst_n || Traps ||
       (trap_state == 2'd0 && !u_trap.u_ctrl.drain_q && u_trap.u_ctrl.fault_q == '0 &&
-       !u_trap.u_ctrl.irq_q && !resume_next_q));
+       !u_trap.u_ctrl.irq_q && !resume_next_q && remnant == '0));
 
 endmodule
