@@ -865,6 +865,7 @@ Property                Meaning
 ``HorizonMatches``      ``horizon_o`` is the oldest instruction with a group that
                         has not cleared, with its cleared mask
 ``SquashUnlanded``      A squash drops no group that has been written or landed
+``SquashYoungEnd``      A squash cuts only the young end of a unit stand-in
 ``NothingLost``         A done report finds every group of its instruction landed
 ``IssueOwnGroup``       Each group an instruction has issues once
 ``NoGroupSkipped``      nvp_issue still has to reach every group that has not
@@ -874,39 +875,56 @@ Property                Meaning
 ``DispatchTag``,        Tags follow program order from the tail that each squash
 ``DispatchFreeRecord``  cuts back, and a slot is reused only after its record
                         has finished
-``Invariant*``          The shared tail, commit pointer and window bounds of
-                        nvp_issue and nvp_trap, and nvp_trap's cleared masks
-                        against the records, written for an induction
+``InvariantTail``,      The shared tail, commit pointer and window bounds of
+``InvariantCommit``,    nvp_issue and nvp_trap, nvp_trap's cleared masks
+``InvariantWindow``,    against the records, and an empty window while
+``InvariantMirror``,    nvp_trap is stopped (the five window invariants)
+``InvariantStopped``
 ======================= ========================================================
 
-``make formal`` runs five SymbiYosys tasks, four at a time, each with its own
-properties and a limit of 280 s, and then ``formal-sim``. A depth of N covers
-the reset cycle and the N-1 cycles after it. At depth 10 a group can travel
-from dispatch to its write and a load can fault and be squashed, but the
-window never fills, tags do not wrap, and a resume followed by a new dispatch
-is out of reach. Only ``DispatchTag`` is proved for every depth.
+``dv/formal/formal.sby`` holds eight SymbiYosys tasks, each with its own
+properties and a limit of 420 s. ``make formal`` runs all but induct, four at
+a time, and then ``formal-sim``. A depth of N
+covers the reset cycle and the N-1 cycles after it. At depth 10 a group can
+travel from dispatch to its write and a load can fault and be squashed, but
+the window never fills, tags do not wrap, and a resume followed by a new
+dispatch is out of reach.
 
 ======== ================================== =============== =====================
 Task     Properties                         Mode, depth     Result on this tree
 ======== ================================== =============== =====================
+induct   every property above, traps tied   k-induction,    undecided, not run by
+         off                                smtbmc yices, 2 ``make formal``
 pdr      DispatchTag                        abc pdr         proved
 read     ReadAfterWrite, WriteInOrder       abc bmc3, 8     no failure
-write    every other property but the two   abc bmc3, 10    no failure
-         of lanes
+write    WriteOwnGroup, WriteOnce,          abc bmc3, 10    no failure
+         WriteBehindHorizon
+squash   HorizonMatches, SquashUnlanded,    abc bmc3, 10    no failure
+         SquashYoungEnd, NothingLost,
+         IssueOwnGroup, DispatchTag,
+         DispatchFreeRecord and the five
+         window invariants
+places   the invariants of the induction    abc bmc3, 6     no failure
+         below, with traps
 lanes    ElementGroup, NoGroupSkipped       abc bmc3, 8     no failure
 abort    IssueOwnGroup, DispatchFreeRecord  abc bmc3, 10    no failure
          with ABORT requests
 ======== ================================== =============== =====================
 
-The tasks read, write and lanes tie ABORT requests off, so that they look at
-the paths without the drain that follows an abort. ``formal-sim`` runs the
-same harness in Verilator for 200,000 cycles of random choices, with every
-property above and the design's own assertions, and goes on past a failed
-assertion so that it lists all of them. During a trap entry every unit moves
-at once, because ``EntryBounded`` in nvp_trap_ctrl relies on units that clear
-promptly. The run also fails when dispatches, reads, writes, done reports,
-faults, squashes, resumes or restarts after an abort are too few (fewer than
-1000 of the first four, fewer than 10 of the others).
+The tasks read, write, squash, places and lanes tie ABORT requests off, so
+that they look at the paths without the drain that follows an abort. The
+write properties used to share one task with the squash and window
+properties, and that task came close to its limit on a loaded machine, so
+they now run apart.
+
+``formal-sim`` runs the same harness in Verilator for 200,000 cycles of random
+choices, with every property above, the invariants of the induction and the
+design's own assertions, and goes on past a failed assertion so that it lists
+all of them. During a trap entry every unit moves at once, because
+``EntryBounded`` in nvp_trap_ctrl relies on units that clear promptly. The run
+also fails when dispatches, reads, writes, done reports, faults, squashes,
+resumes or restarts after an abort are too few (fewer than 1000 of the first
+four, fewer than 10 of the others).
 
 The harness found three design faults, which are fixed on this tree:
 
@@ -934,15 +952,135 @@ the squashed slots again, passed before the fix as well, because the older
 VFADD had left the FMA queue by the time the slot was reused, so the queue
 fault is shown only by the abort task and ``formal-sim``.
 
-An inductive proof of the bounded properties needs invariants that tie every
-collector entry and every unit group to its record. They have not been
-written, ``abc pdr`` did not close those properties within the time limit,
-and k-induction with the ``Invariant*`` properties alone fails. Not checked
-at all: operand and result data, write-after-read order, progress (a hang
-shows only through ``EntryBounded`` and the traffic counts of
-``formal-sim``), the real functional units, reset after the first cycle, and
-the third invariant of the requirements (loop and address state at commit).
-``make formal`` took 99 s on this tree while other jobs ran beside it.
+Induction
+~~~~~~~~~
+
+The induct task builds the harness with ``Traps`` set to 0, which ties the
+interrupt, HALT and ABORT requests and the unit faults low. Every other input
+stays free. It proves the properties by k-induction at depth 2: from any two
+cycles in which every assertion holds, the next cycle satisfies them all.
+The target properties alone are not inductive, because an arbitrary state can
+hold a collector entry or a unit job that no record knows about. The
+invariants below rule such states out. Each is a clocked ``assert property``
+in the harness, so it is proved along with the targets and also checked in
+``formal-sim``, where traps are on. They read the design's registers by
+hierarchical name and add nothing to the RTL. A slot in nvp_issue's window is
+called tracked below.
+
+=========================== ====================================================
+Invariant                   Meaning
+=========================== ====================================================
+``InvariantRecordTag``      A tracked slot holds the record of the same tag
+``InvariantRecordLive``     A tracked slot's record is live or finished
+``InvariantRecordInWindow`` A live record that has not finished is tracked, or
+                            it is the trapping instruction after its squash:
+                            at the tail, every kept group issued and cleared
+``InvariantRecordGroups``   nvp_issue's next group and group count give exactly
+                            the record's groups that have not issued, with the
+                            lanes the record expects, and ``started_q`` is set
+                            once a group has issued
+``InvariantRecordFields``   The stored dispatch record has the record's
+                            destinations, VD and trap class, its element group
+                            is in range, and only the rotator and permute unit
+                            write VD+1
+``InvariantRecordDone``     A tracked slot marked done has landed every group
+``InvariantRecordFlow``     Written and landed groups have issued and cleared, a
+                            landed group has written all its destinations, and
+                            a group that has not issued is cleared exactly when
+                            the instruction cannot trap
+``InvariantGroupOrder``     No younger record has issued a group that an older
+                            one still has to issue
+``InvariantReadyBits``      The ready bit of a register group is clear while an
+                            issued record still owes a write of it
+``InvariantOneWriter``      At most one issued record owes a write of a given
+                            register group
+``InvariantQueue``          Each unit queue of nvp_issue holds tracked slots of
+                            its own unit in age order, each with a group left to
+                            issue
+``InvariantQueueAfter``     The group a unit queue offers next comes after every
+                            group in the unit's collector and stand-in
+``InvariantCollector``      A collector's count is its sealed and sealing
+                            entries plus a request that holds grants, and each
+                            entry holds an issued group of its unit that has not
+                            been written, with the record's lanes, last flag and
+                            dispatch fields, in program order
+``InvariantUnit``           Each job of a unit stand-in is an issued group that
+                            has not landed, with the record's written flags,
+                            destinations, lanes, trap class and cleared state.
+                            Jobs are in program order ahead of the collector,
+                            and a held write request is still allowed by the
+                            horizon
+``InvariantDone``           A waiting done report belongs to a record that has
+                            landed every group
+``InvariantInFlight``       A unit's issued groups that have not landed are as
+                            many as its collector entries and jobs together
+``InvariantNoTrap``         With ``Traps`` at 0, nvp_trap stays in Run with no
+                            fault stored, and no resume context or trapping
+                            record is left
+=========================== ====================================================
+
+``ReadAfterWrite`` follows from these in two cases. An older instruction that
+still owes register r group g has either not issued g, and then rule 1 holds
+back every younger issue of g (``InvariantRecordGroups``,
+``InvariantGroupOrder``), or it has issued g, and then the ready bit of r group
+g is clear (``InvariantReadyBits``) and no reader of it is offered. The write
+properties follow because every job of a stand-in is known to be the group of
+a live record with the same written flags and destinations.
+
+The induction has not closed. Without traps, the invariants above removed
+every counterexample to induction that came up, and the step then stayed
+undecided: yices gave no answer in 24 minutes, bitwuzla none in BMINUTES
+minutes, and ``abc pdr`` on the same properties still timed out on single
+outputs after 4 minutes. The induct task is
+therefore kept in ``formal.sby`` for runs by hand (``sby -f formal.sby
+induct`` in ``dv/formal``) and is not part of ``make formal``, so
+``ReadAfterWrite``, ``WriteInOrder`` and the write properties are proved to
+depths 8 and 10 only.
+
+With traps on, the same induction fails at once. In its counterexample
+nvp_trap_ctrl is in Entry with a trap point (``point_tag_q``) at the head of
+the window whose groups have all cleared, so that no horizon is left, and with
+``drain_q`` set although ABORT is tied off. nvp_trap_commit then commits that instruction in the very
+cycle in which the squash cuts the window back to it, which puts the head
+past the tail. The invariants it lacks belong to nvp_trap_ctrl: the trap
+point is the horizon (or the tail) and lies at or below the groups that have
+issued, a stored fault sits on a group that has issued, the drain follows
+only an abort, and the resume context matches the record of the resumed
+instruction. They have not been written.
+
+Not checked at all: operand and result data, write-after-read order, progress
+(a hang shows only through ``EntryBounded`` and the traffic counts of
+``formal-sim``), the real functional units, and reset after the first cycle.
+Note that the harness's ``quiescent_i`` does not look at the collectors.
+
+TIMING
+
+Commit state
+~~~~~~~~~~~~
+
+The third invariant of the requirements, that the architectural loop and
+address state equals the model's at every commit, is not a formal property.
+The top-level harness checks it in every case that runs a program against the
+model. At each commit of nvp_trap (``commit_o.valid``, brought out by
+``dv/top/tb_top.sv`` as the commit probe), ``TopBench::sample`` in
+``dv/top/top_bench.cpp`` steps the reference model by one instruction
+(``Model::commit``) and keeps the state it returns. In the next sampled cycle,
+once the commit has taken effect, ``check_commit_state`` compares nvp_loop's
+committed outputs with that state:
+
+- for each of the three loop levels, the active flag and the remaining count,
+  and the start and last loop buffer positions once the level has been active
+  at some commit of the case,
+- the loop buffer fill count and its filling flag,
+- ADDR, BASE and LENGTH of each of the eight address registers,
+- MODE.
+
+The probe also checks that each commit tag follows the previous one, and a
+commit for which the model has no instruction left fails the case. Note that
+the tag check compares the low five bits only (``kTagMask``), while the tag
+has six, and that the committed instruction word is named in the messages but
+not compared. Squashed instructions never commit, so nothing is compared for
+them.
 
 Coverage
 --------

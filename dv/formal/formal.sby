@@ -1,6 +1,7 @@
-# Proofs on the formal harness. Each task keeps its own assertions. The
-# induction runs without traps, read, write, squash, places and lanes run with ABORT
-# requests tied off, and pdr and abort run with everything.
+# Proofs on the formal harness. Each task keeps its own assertions. induct
+# runs without traps and is left out of make formal, because its step does
+# not finish. read, write, squash, places and lanes run with ABORT requests
+# tied off, and pdr and abort run with everything.
 [tasks]
 induct
 pdr

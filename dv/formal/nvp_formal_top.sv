@@ -800,8 +800,8 @@ module nvp_formal_top
   // Design state against the records
   // An issued group that has not landed sits either in a collector entry or
   // in a job of its unit, and each unit keeps its groups in program order.
-  // Together with the Invariant* properties above these make the read and
-  // write properties inductive.
+  // These invariants are written for an induction of the read and write
+  // properties, and they hold with traps as well.
   typedef logic [NVP_GROUP_W:0] count_t;
 
   logic [Slots-1:0] issue_live;
@@ -1158,14 +1158,18 @@ module nvp_formal_top
 
       // program order against the job ahead, and the youngest job ahead of
       // every collector entry
+      logic after_ahead;
+
+      if (e > 0) begin : g_ahead
+        assign after_ahead = group_before(
+            g_unit[f].u_unit.job_q[e-1].tag, g_unit[f].u_unit.job_q[e-1].group, tag, group
+        );
+      end else begin : g_first
+        assign after_ahead = 1'b1;
+      end
+
       always_comb begin
-        order = 1'b1;
-        if (e > 0) begin
-          if (!group_before(g_unit[f].u_unit.job_q[(e>0)?e-1:0].tag,
-                            g_unit[f].u_unit.job_q[(e>0)?e-1:0].group, tag, group)) begin
-            order = 1'b0;
-          end
-        end
+        order = after_ahead;
         if (e + 1 == int'(job_count)) begin
           for (int c = 0; c < Entries; c++) begin
             if (occupied[c] && !collect_killed[c] &&
