@@ -912,10 +912,12 @@ abort    IssueOwnGroup, DispatchFreeRecord  abc bmc3, 10    no failure
 ======== ================================== =============== =====================
 
 The tasks read, write, squash, places and lanes tie ABORT requests off, so
-that they look at the paths without the drain that follows an abort. The
-write properties used to share one task with the squash and window
-properties, and that task came close to its limit on a loaded machine, so
-they now run apart.
+that they look at the paths without the drain that follows an abort. The write
+properties used to share one task with the squash and window properties, and
+that task came close to its limit on a loaded machine, so they now run apart.
+Deeper bounds do not fit. Run at depth 12, read had used 110 s of solver time
+when it finished its ninth cycle, and write did not finish its eleventh within
+three minutes, so both keep their depths.
 
 ``formal-sim`` runs the same harness in Verilator for 200,000 cycles of random
 choices, with every property above, the invariants of the induction and the
@@ -957,15 +959,15 @@ Induction
 
 The induct task builds the harness with ``Traps`` set to 0, which ties the
 interrupt, HALT and ABORT requests and the unit faults low. Every other input
-stays free. It proves the properties by k-induction at depth 2: from any two
-cycles in which every assertion holds, the next cycle satisfies them all.
-The target properties alone are not inductive, because an arbitrary state can
-hold a collector entry or a unit job that no record knows about. The
-invariants below rule such states out. Each is a clocked ``assert property``
-in the harness, so it is proved along with the targets and also checked in
-``formal-sim``, where traps are on. They read the design's registers by
-hierarchical name and add nothing to the RTL. A slot in nvp_issue's window is
-called tracked below.
+stays free. It is set up as a k-induction at depth 2, whose step asks whether
+two cycles in which every assertion holds can be followed by one that breaks
+an assertion. The target properties alone are not inductive, because an
+arbitrary state can hold a collector entry or a unit job that no record knows
+about. The invariants below rule such states out. Each is a clocked ``assert
+property`` in the harness, so the induction has to prove it along with the
+targets, and ``formal-sim`` checks it with traps on. They read the design's
+registers by hierarchical name and add nothing to the RTL. A slot in
+nvp_issue's window is called tracked below.
 
 =========================== ====================================================
 Invariant                   Meaning
@@ -1019,41 +1021,54 @@ Invariant                   Meaning
                             record is left
 =========================== ====================================================
 
-``ReadAfterWrite`` follows from these in two cases. An older instruction that
-still owes register r group g has either not issued g, and then rule 1 holds
-back every younger issue of g (``InvariantRecordGroups``,
-``InvariantGroupOrder``), or it has issued g, and then the ready bit of r group
-g is clear (``InvariantReadyBits``) and no reader of it is offered. The write
-properties follow because every job of a stand-in is known to be the group of
-a live record with the same written flags and destinations.
+The invariants carry the argument for ``ReadAfterWrite``, which has two cases.
+An older instruction that still owes register r group g has either not issued
+g, and then rule 1 holds back every younger issue of g
+(``InvariantRecordGroups``, ``InvariantGroupOrder``), or it has issued g, and
+then the ready bit of r group g is clear (``InvariantReadyBits``) and no
+reader of it is offered. The write properties rest on every job of a stand-in
+being the group of a live record with the same written flags and destinations.
 
 The induction has not closed. Without traps, the invariants above removed
 every counterexample to induction that came up, and the step then stayed
-undecided: yices gave no answer in 24 minutes, bitwuzla none in BMINUTES
-minutes, and ``abc pdr`` on the same properties still timed out on single
-outputs after 4 minutes. The induct task is
-therefore kept in ``formal.sby`` for runs by hand (``sby -f formal.sby
-induct`` in ``dv/formal``) and is not part of ``make formal``, so
-``ReadAfterWrite``, ``WriteInOrder`` and the write properties are proved to
-depths 8 and 10 only.
+undecided: yices gave no answer in 24 minutes, bitwuzla none in 23 minutes,
+and ``abc pdr`` on the same properties still timed out on single outputs after
+4 minutes. The induct task is therefore kept in ``formal.sby`` for runs by
+hand (``sby -f formal.sby induct`` in ``dv/formal``) and is not part of ``make
+formal``, so ``ReadAfterWrite``, ``WriteInOrder`` and the write properties are
+proved to depths 8 and 10 only.
 
 With traps on, the same induction fails at once. In its counterexample
 nvp_trap_ctrl is in Entry with a trap point (``point_tag_q``) at the head of
 the window whose groups have all cleared, so that no horizon is left, and with
-``drain_q`` set although ABORT is tied off. nvp_trap_commit then commits that instruction in the very
-cycle in which the squash cuts the window back to it, which puts the head
-past the tail. The invariants it lacks belong to nvp_trap_ctrl: the trap
-point is the horizon (or the tail) and lies at or below the groups that have
-issued, a stored fault sits on a group that has issued, the drain follows
-only an abort, and the resume context matches the record of the resumed
-instruction. They have not been written.
+``drain_q`` set although ABORT is tied off. nvp_trap_commit then commits that
+instruction in the very cycle in which the squash cuts the window back to it,
+which puts the head past the tail. The invariants it lacks belong to
+nvp_trap_ctrl: the trap point is the horizon (or the tail) and lies at or
+below the groups that have issued, a stored fault sits on a group that has
+issued, the drain follows only an abort, and the resume context matches the
+record of the resumed instruction. They have not been written.
 
 Not checked at all: operand and result data, write-after-read order, progress
 (a hang shows only through ``EntryBounded`` and the traffic counts of
 ``formal-sim``), the real functional units, and reset after the first cycle.
 Note that the harness's ``quiescent_i`` does not look at the collectors.
 
-TIMING
+``make formal`` took 277 s on this tree while other jobs kept the load
+average near 15 on eight cores. Each task's wall-clock time in that run, as
+``make formal`` prints it, was well under the 420 s limit:
+
+======== =======
+Task     Time
+======== =======
+pdr      70 s
+read     121 s
+write    133 s
+squash   199 s
+places   143 s
+lanes    68 s
+abort    104 s
+======== =======
 
 Commit state
 ~~~~~~~~~~~~

@@ -12,6 +12,7 @@ module nvp_formal_top
     parameter int unsigned Groups = 2,
     parameter int unsigned Depth  = 2,
     parameter bit          Abort  = 1'b1,
+    // 0 ties interrupts, HALT, ABORT and unit faults low
     parameter bit          Traps  = 1'b1
 ) (
     input logic clk_i,
@@ -801,7 +802,7 @@ module nvp_formal_top
   // An issued group that has not landed sits either in a collector entry or
   // in a job of its unit, and each unit keeps its groups in program order.
   // These invariants are written for an induction of the read and write
-  // properties, and they hold with traps as well.
+  // properties. formal-sim and the places task check them with traps too.
   typedef logic [NVP_GROUP_W:0] count_t;
 
   logic [Slots-1:0] issue_live;
@@ -812,6 +813,11 @@ module nvp_formal_top
   logic [Regs-1:0][Groups-1:0] ready;
 
   assign issue_live = u_issue.live;
+  assign issue_groups = u_issue.groups_q;
+  assign issue_started = u_issue.started_q;
+  assign issue_done = u_issue.done_q;
+  assign issue_payload = u_issue.payload_q;
+  assign ready = u_issue.u_scoreboard.ready_q;
 
   // The trapping instruction leaves nvp_issue's window with the squash, and
   // its record stays at the tail until its kept groups have landed
@@ -820,11 +826,6 @@ module nvp_formal_top
   for (genvar j = 0; j < Slots; j++) begin : g_remnant
     assign remnant[j] = live_q[j] && !issue_live[j] && rec_tag[j] == ghost_tail_q;
   end
-  assign issue_groups = u_issue.groups_q;
-  assign issue_started = u_issue.started_q;
-  assign issue_done = u_issue.done_q;
-  assign issue_payload = u_issue.payload_q;
-  assign ready = u_issue.u_scoreboard.ready_q;
 
   function automatic int unsigned unit_port(nvp_dispatch_t entry);
     unique case (entry.uop.unit)
