@@ -959,9 +959,9 @@ Induction
 
 The induct task builds the harness with ``Traps`` set to 0, which ties the
 interrupt, HALT and ABORT requests and the unit faults low. Every other input
-stays free. It is set up as a k-induction at depth 2, whose step asks whether
-two cycles in which every assertion holds can be followed by one that breaks
-an assertion. The target properties alone are not inductive, because an
+stays free. It is set up as a k-induction with sby's depth at 2, whose step
+asks whether cycles in which every assertion holds can be followed by one that
+breaks an assertion. The target properties alone are not inductive, because an
 arbitrary state can hold a collector entry or a unit job that no record knows
 about. The invariants below rule such states out. Each is a clocked ``assert
 property`` in the harness, so the induction has to prove it along with the
