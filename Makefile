@@ -301,3 +301,6 @@ pnr:
 
 clean:
 	rm -rf $(BUILD)
+
+# Gate-level simulation of the synthesized netlist (outside CI)
+-include dv/gate/gate.mk
