@@ -8,7 +8,8 @@ STDCELL_MODEL := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_CELL_MODELS := $(STDCELL_MODEL)/sg13g2_udp.v $(STDCELL_MODEL)/sg13g2_stdcell.v
 GATE_FIR_SEED ?= 1
 GATE_FIR_SAMPLES ?= 64
-GATE_MAX_CYCLES ?= 4000000
+# The kernel takes about 2,250 cycles a sample and the image about 10,000
+GATE_MAX_CYCLES ?= $(shell echo $$((15000 + 3000 * $(GATE_FIR_SAMPLES))))
 
 # Same order as the control vector of tb_gate
 GATE_CONTROL := cmd_ready_o res_valid_o pready_o pslverr_o s_axi_awready_o s_axi_wready_o \

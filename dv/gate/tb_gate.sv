@@ -210,6 +210,7 @@ module tb_gate;
   integer      commands;
   integer      next_command;
   logic        offered;
+  logic        sending;
   integer      slots;
   integer      outstanding;
 
@@ -294,7 +295,7 @@ module tb_gate;
   // Command port, valid held until the transfer and no command sent before its result slots
   // are free
   task automatic drive;
-    if (!offered && next_command < commands &&
+    if (sending && !offered && next_command < commands &&
         (command_results[next_command] == 0 ||
          outstanding + command_results[next_command] <= slots)) begin
       cmd_instr = command_instr[next_command];
@@ -363,16 +364,10 @@ module tb_gate;
     check(what, expected, data & mask);
   endtask
 
-  // Polls STATUS until the masked bits read as wanted
+  // Polls STATUS until the masked bits read as wanted. A hang ends at the cycle bound.
   task automatic wait_status(input [31:0] mask, input [31:0] want, output [31:0] status);
-    integer polls;
-    polls = 0;
     apb_read(RegStatus, status);
-    while ((status & mask) !== want && polls < WaitLimit) begin
-      apb_read(RegStatus, status);
-      polls = polls + 1;
-    end
-    if ((status & mask) !== want) error("STATUS did not reach the wanted value");
+    while ((status & mask) !== want) apb_read(RegStatus, status);
   endtask
 
   // AXI: every write burst is sent back to back, then the B responses are counted
@@ -568,9 +563,11 @@ module tb_gate;
 
   // Flow
 
+  // rst_ni falls after time 0, so that the asynchronous clears see an edge in both simulators
   task automatic reset(input integer cycles);
     integer count;
-    rst_ni = 1'b0;
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
     for (count = 0; count < cycles; count = count + 1) tick();
     rst_ni = 1'b1;
     tick();
@@ -626,6 +623,7 @@ module tb_gate;
     $display("image written over AXI in %0d cycles", cycle - start);
     apb_write(RegCountCtrl, 32'h2, 4'hF, 1'b0);
     start = cycle;
+    sending = 1'b1;
     while (next_command < commands && cycle - start <= WaitLimit) tick();
     if (next_command < commands) error("commands not taken");
 
@@ -670,7 +668,8 @@ module tb_gate;
   task automatic run_reset;
     integer count;
     integer index;
-    rst_ni = 1'b0;
+    rst_ni = 1'bx;
+    #1 rst_ni = 1'b0;
     for (count = 0; count < 4; count = count + 1) begin
       tick();
       for (index = 0; index < ControlOutputs; index = index + 1) begin
@@ -705,7 +704,6 @@ module tb_gate;
   initial begin
     string mode;
     clk = 1'b0;
-    rst_ni = 1'b0;
     cmd_valid = 1'b0;
     cmd_instr = '0;
     cmd_scalar0 = '0;
@@ -739,6 +737,7 @@ module tb_gate;
     commands = 0;
     next_command = 0;
     offered = 1'b0;
+    sending = 1'b0;
     slots = 8;
     outstanding = 0;
     results_expected = 0;
