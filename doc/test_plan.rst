@@ -944,6 +944,82 @@ shows only through ``EntryBounded`` and the traffic counts of
 the third invariant of the requirements (loop and address state at commit).
 ``make formal`` took 99 s on this tree while other jobs ran beside it.
 
+Gate-level simulation
+---------------------
+
+``make gate-fir`` and ``make gate-reset`` run the synthesized netlist of
+nvp_top in Icarus, outside CI. They take the netlist that ``make synth``
+writes, ``build/orfs/results/ihp-sg13g2/nvp/base/1_2_yosys.v`` (the flow's
+only Verilog netlist, with the 67 SRAM macros as instances), or another one
+given as ``GATE_NETLIST``. The cells run on the PDK's models in
+``libs.ref/sg13g2_stdcell/verilog`` and the macros on their functional view
+(the Makefile's ``MACRO_MODELS``). The specify blocks are left out
+(``-gno-specify``), so the netlist runs with zero delay and no timing check.
+Both targets fail on a missing netlist, tool or model, and on a netlist
+without ``nvp_top``.
+
+The top-level harness cannot run on the netlist, because it reads state
+inside nvp_top that synthesis does not keep: the commit probe (commit valid
+and tag, loop levels, fill, address registers, mode), the trap controller's
+freeze, the MAC operand handshake, and the ``mem_q`` arrays of the RAM models
+through which it fills and compares the TCM and the register file. The
+gate-level testbench ``dv/gate/tb_gate.sv`` drives the ports of nvp_top
+only. ``dv/gate/gate_vectors.cpp`` runs the program on the reference model
+and writes what the testbench sends and expects.
+
+gate-fir
+~~~~~~~~
+
+The case is the top-level ``fir`` program with these changes, which the
+model runs as well:
+
+=============== ========================== =====================================
+Part            RTL case ``fir``           ``gate-fir``
+=============== ========================== =====================================
+Taps            v16 to v19 by backdoor     In the TCM at 0x18000, loaded by four
+                                           VLD ahead of the kernel
+Initial image   Whole TCM and register     The words the program reads, written
+                file by backdoor           over AXI in INCR bursts of up to 256
+                                           beats
+Committed state Probe, at every commit     Loop, FILL, address and mode
+                                           registers over APB once idle
+Final image     Whole TCM and register     Every TCM word the program writes,
+                file by backdoor           read back over AXI
+Commits         Count and tags             Not checked
+Block           64 samples                 ``GATE_FIR_SAMPLES`` samples (1 to
+                                           64, default 64)
+=============== ========================== =====================================
+
+As in the RTL case, the testbench checks the reset values over APB, ID, a
+refused IRQ_EN write, the refused MODE and FLAGS writes while the kernel runs,
+FLAGS in the access after STATUS.IDLE, every result, and IRQ_STATUS. Every
+control output must also be known (0 or 1) in every cycle after reset, and
+``irq_o`` must stay low. The MAC utilization comes from COUNT1 and COUNT0 and
+is printed, not checked. ``make gate-fir-rtl`` runs the same testbench and
+vectors on the RTL in Verilator, to show that the port-only case passes
+before a failure is blamed on the netlist.
+
+gate-reset
+~~~~~~~~~~
+
+Icarus starts every net and flop at X, and the macros' memories too.
+``rst_ni`` goes from X to 0 and stays low for four cycles, with every input
+held at 0. While it is low, every control output must be 0. Two edges after
+``rst_ni`` rises the internal reset ends, and from then on, for 32 cycles,
+every control output must be known. The control outputs are ``cmd_ready_o``,
+``res_valid_o``, ``pready_o``, ``pslverr_o``, ``s_axi_awready_o``,
+``s_axi_wready_o``, ``s_axi_bvalid_o``, ``s_axi_arready_o``,
+``s_axi_rvalid_o`` and ``irq_o``. For an output that stays unknown, the
+testbench lists the flops and macro outputs of its combinational fan-in that
+are unknown. ``dv/gate/x_cone.py`` finds them in the netlist before the build.
+
+Not run
+~~~~~~~
+
+Timing (no SDF is read and the routed netlist is not simulated), the other
+top-level cases, equivalence checking against the RTL, the register file
+image, and the data outputs' values after reset.
+
 Coverage
 --------
 

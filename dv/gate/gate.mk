@@ -69,7 +69,7 @@ endef
 
 gate-fir: gate-inputs $(GATE_VVP) $(GATE_VECTORS)/commands.txt
 	@$(GATE_TIME) -o $(GATE_BUILD)/fir.time $(VVP) -n $(GATE_VVP) +mode=fir +vectors=$(GATE_VECTORS) \
-	  +max_cycles=$(GATE_MAX_CYCLES) > $(GATE_BUILD)/fir.log 2>&1; rc=$$?; \
+	  +max_cycles=$(GATE_MAX_CYCLES) +progress=500 > $(GATE_BUILD)/fir.log 2>&1; rc=$$?; \
 	  grep -E "^fir_q31|image written|kernel idle|utilization|^tb_gate" $(GATE_BUILD)/fir.log; \
 	  echo "vvp: $$(cat $(GATE_BUILD)/fir.time)"; \
 	$(call gate_verdict,$(GATE_BUILD)/fir.log)

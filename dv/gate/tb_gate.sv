@@ -184,6 +184,7 @@ module tb_gate;
   integer cycle;
   integer errors;
   integer max_cycles;
+  integer progress;
   string  vectors;
   logic   checking;
   logic [ControlOutputs-1:0] x_seen;
@@ -312,6 +313,7 @@ module tb_gate;
     #1 clk = 1'b1;
     #5 clk = 1'b0;
     cycle = cycle + 1;
+    if (progress > 0 && cycle % progress == 0) $display("progress: cycle %0d", cycle);
     drive();
     if (cycle >= max_cycles) begin
       error("cycle bound reached");
@@ -746,6 +748,7 @@ module tb_gate;
     responses = 0;
 
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4000000;
+    if (!$value$plusargs("progress=%d", progress)) progress = 0;
     if (!$value$plusargs("vectors=%s", vectors)) vectors = ".";
     if (!$value$plusargs("mode=%s", mode)) mode = "fir";
 
