@@ -67,12 +67,13 @@ define gate_verdict
 	  else grep -E "^ERROR|unknown|TEST FAILED" $(1) | head -40; echo "FAIL $@"; exit 1; fi
 endef
 
+GATE_FIR_LOG := $(GATE_BUILD)/fir_$(GATE_FIR_SEED)_$(GATE_FIR_SAMPLES)
 gate-fir: gate-inputs $(GATE_VVP) $(GATE_VECTORS)/commands.txt
-	@$(GATE_TIME) -o $(GATE_BUILD)/fir.time $(VVP) -n $(GATE_VVP) +mode=fir +vectors=$(GATE_VECTORS) \
-	  +max_cycles=$(GATE_MAX_CYCLES) +progress=500 > $(GATE_BUILD)/fir.log 2>&1; rc=$$?; \
-	  grep -E "^fir_q31|image written|kernel idle|utilization|^tb_gate" $(GATE_BUILD)/fir.log; \
-	  echo "vvp: $$(cat $(GATE_BUILD)/fir.time)"; \
-	$(call gate_verdict,$(GATE_BUILD)/fir.log)
+	@$(GATE_TIME) -o $(GATE_FIR_LOG).time $(VVP) -n $(GATE_VVP) +mode=fir +vectors=$(GATE_VECTORS) \
+	  +max_cycles=$(GATE_MAX_CYCLES) +progress=500 > $(GATE_FIR_LOG).log 2>&1; rc=$$?; \
+	  grep -E "^fir_q31|image written|kernel idle|utilization|^tb_gate" $(GATE_FIR_LOG).log; \
+	  echo "vvp: $$(cat $(GATE_FIR_LOG).time)"; \
+	$(call gate_verdict,$(GATE_FIR_LOG).log)
 
 gate-reset: gate-inputs $(GATE_VVP)
 	@$(GATE_TIME) -o $(GATE_BUILD)/reset.time $(VVP) -n $(GATE_VVP) +mode=reset \

@@ -313,7 +313,10 @@ module tb_gate;
     #1 clk = 1'b1;
     #5 clk = 1'b0;
     cycle = cycle + 1;
-    if (progress > 0 && cycle % progress == 0) $display("progress: cycle %0d", cycle);
+    if (progress > 0 && cycle % progress == 0) begin
+      $display("progress: cycle %0d", cycle);
+      $fflush();
+    end
     drive();
     if (cycle >= max_cycles) begin
       error("cycle bound reached");
@@ -694,6 +697,7 @@ module tb_gate;
         $display("%0s known (%b)", control_name(index), control[index]);
       end
     end
+
   endtask
 
   task automatic finish;
