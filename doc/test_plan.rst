@@ -1013,6 +1013,40 @@ every control output must be known. The control outputs are ``cmd_ready_o``,
 testbench lists the flops and macro outputs of its combinational fan-in that
 are unknown. ``dv/gate/x_cone.py`` finds them in the netlist before the build.
 
+Results
+~~~~~~~
+
+The netlist was the one ``make synth`` wrote from this tree's RTL, 938,252
+cells (73,689 of them flops) and 67 macros. Icarus 13 ran on a machine shared with other jobs, at a load of
+about 20 on 8 cores, so the times are upper bounds.
+
+========================================= =====================================
+Run                                       Result
+========================================= =====================================
+Build (iverilog)                          51 to 57 s, 9.1 GB peak, a 774 MB
+                                          vvp file
+Load of the vvp file                      About 45 s and 3.2 GB in every run
+``make gate-reset``                       Passed, 38 cycles in 47 to 52 s with
+                                          the load
+``make gate-fir GATE_FIR_SAMPLES=1``      Passed, 10,951 cycles in 37 min,
+                                          the cycle count and MAC utilization
+                                          (92.1%) of the RTL run
+``make gate-fir-rtl``                     Passed, 155,083 cycles in 11 s
+``make gate-fir-rtl GATE_FIR_SAMPLES=1``  Passed, 10,951 cycles
+========================================= =====================================
+
+The netlist runs at 11 to 18 cycles a second while the AXI image goes in and
+at about 1.6 cycles a second while the MACs run. The whole case, 155,083
+cycles on the RTL, would therefore take about 25 hours, and it was not run.
+One sample is the smallest block that still runs every instruction of the
+kernel, but the outer loop then runs once and never branches back, so four
+samples were started as well and stopped by hand at cycle 8,500, before the
+kernel, because they would have needed about two hours.
+
+Verilator was not tried on the netlist. The PDK's flop models take their
+clock and data through the delayed nets of their specify blocks, which
+Verilator ignores, so a Verilator build would need cell models of its own.
+
 Not run
 ~~~~~~~
 

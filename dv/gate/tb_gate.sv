@@ -698,7 +698,18 @@ module tb_gate;
       end
     end
 
+    // Unknown bits in the data outputs, which need no reset, show that the run started from X
+    $display("unknown data output bits: res_data_o %0d of 32, prdata_o %0d of 32, s_axi_rdata_o %0d of 64",
+             unknown_bits(res_data), unknown_bits(prdata), unknown_bits(rdata));
   endtask
+
+  function automatic integer unknown_bits(input [63:0] value);
+    integer bit_index;
+    unknown_bits = 0;
+    for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+      if (value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1) unknown_bits = unknown_bits + 1;
+    end
+  endfunction
 
   task automatic finish;
     $display("tb_gate: %0d cycles", cycle);
