@@ -1043,6 +1043,13 @@ kernel, but the outer loop then runs once and never branches back, so four
 samples were started as well and stopped by hand at cycle 8,500, before the
 kernel, because they would have needed about two hours.
 
+To see that ``gate-reset`` can fail, we ran it once from a copy of the
+testbench that releases ``rst_ni`` to X instead of 1. It failed on
+``cmd_ready_o`` and ``s_axi_rvalid_o`` and named the unknown flops behind them,
+the reset synchronizer and the AXI read buffer of nvp_tcm_axi_read. After the
+real reset, ``res_data_o`` and ``s_axi_rdata_o`` are still wholly unknown, as
+expected of data without reset, so the run does start from X.
+
 Verilator was not tried on the netlist. The PDK's flop models take their
 clock and data through the delayed nets of their specify blocks, which
 Verilator ignores, so a Verilator build would need cell models of its own.
