@@ -1017,8 +1017,10 @@ Results
 ~~~~~~~
 
 The netlist was the one ``make synth`` wrote from this tree's RTL, 938,252
-cells (73,689 of them flops) and 67 macros. Icarus 13 ran on a machine shared with other jobs, at a load of
-about 20 on 8 cores, so the times are upper bounds.
+cells (73,689 of them flops) and 67 macros. Icarus 13 ran on a machine shared
+with other jobs, at a load of about 20 on 8 cores, so the times are upper
+bounds. Note that the build needs about 9 GB of free memory, so we start it
+only when that much is free.
 
 ========================================= =====================================
 Run                                       Result
