@@ -21,9 +21,11 @@ nvp_cmdq_regs.sv     APB completer, register map, interrupt and request pulses
 Command FIFO
 ------------
 
-A command is taken whenever the FIFO has a free entry. ``cmd_ready_o`` is the
-internal reset ANDed with "not full", so it is low in reset and high in the
-first cycle after it. The FIFO has three pointers:
+A command is taken whenever the FIFO has a free entry. ``cmd_ready_o`` is a
+ready flop ANDed with "not full". The internal reset clears the flop and it
+sets at the first edge after the reset ends, so the first command is taken
+one edge later. The reset net itself reaches only flop clears. The FIFO has
+three pointers:
 
 ========== ===================================================================
 Pointer    Moves when
@@ -95,9 +97,11 @@ cycle is dropped for the same reason.
 Registers
 ---------
 
-Every APB access completes in its access phase. ``pready_o`` is PSEL gated
-with the internal reset, so it is low in reset and high in every access phase
-after it. A write with any strobe low is refused with PSLVERR, and so
+Every APB access completes in its access phase. ``pready_o`` is a flop of its
+own that reset clears and that sets at the first edge after the reset ends, in
+the same way as the command ready. It is not gated with PSEL, because PREADY
+only counts in an access phase. A write counts only when ``pready_o`` is high,
+so an access phase that waits through the end of reset writes once. A write with any strobe low is refused with PSLVERR, and so
 is a write to MODE, FLAGS or a listed PROTn or WATCHn word while the unit runs
 (BUSY and neither halted nor trapped). A refused write changes nothing.
 The byte offset bits of ``paddr_i`` are ignored.
@@ -149,15 +153,20 @@ Rejected entry in a body         The LOOP 3 example above, entry by entry
 FIFO, directed                   Full FIFO, fetch without release, squash,
                                  squash with release
 Results, directed                Eight slots taken, backpressure, squash
-Reset edges                      An APB access held through reset and a
-                                 command, both completing in the first cycle
-                                 after reset, and an APB write in that cycle
+Reset edges                      An APB read and a command held through
+                                 reset, both complete at edge 4 and not at
+                                 edge 3, and a CTRL write and an IRQ_EN write
+                                 whose access phase starts before edge 3
+                                 each land once, at edge 4
 Decode sweep                     All UNIT, FUNC, SRC, AMODE, WB and CIRC
                                  values (16,384 commands)
 Random                           Three runs of 20,000 cycles with different
                                  fetch, release, squash and host rates, with 14
                                  resets asserted in mid-cycle
 ================================ ==============================================
+
+The reset edges are counted as in the interface specification ("Reset"),
+where the testbench's release of ``rst_ni`` stands for edge 2.
 
 The test fails if a random run never reaches one of these: each ERROR kind, a
 full FIFO, squash with release, squash of several fetched entries, result

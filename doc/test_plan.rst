@@ -20,7 +20,7 @@ Test                What it covers
 unit-cmdq           Decode of every encoding, every rejection rule, a rejected
                     command keeping its place in a loop body, FIFO pointers with
                     squash, result slots with backpressure, the APB rules,
-                    reset in mid-traffic and the first cycle after it
+                    reset in mid-traffic and the first transfers after it
 unit-loop           Nested loops with coinciding ends, counts 0, 1 and 65,535,
                     a 64-entry body, loops back to back and the same kernel
                     twice, circular post-modify at both ends, squash during fill
@@ -83,7 +83,8 @@ directed programs   Loops, counts, circular addressing, post-modify at commit,
 random_1 to _6      Random legal programs with command and result backpressure
 reset_mid,          Reset alone in mid-traffic, then the program again
 reset_mid_fir
-reset_first         A transfer on each port in the first cycle after reset
+reset_first         A transfer on each port at the first edge allowed after
+                    reset (edge 4)
 unit-trap           nvp_trap with the APB registers against a model of the trap
                     rules: cause priority, the interrupt rule, taken flags, the
                     saved operand, halt, abort and the drain after it, resume

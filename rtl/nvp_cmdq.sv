@@ -101,11 +101,22 @@ module nvp_cmdq
   logic     [3:0] decode_error;
   logic     [3:0] error_set;
 
-  // The port readies follow the internal reset directly, so the first
-  // transfer can happen in the first cycle after release. Inside, every flop
-  // is held in reset anyway, so the accept needs no reset term.
-  assign cmd_ready_o = rst_ni && !queue_full && !cmd_hold_i;
-  assign cmd_accept  = cmd_valid_i && !queue_full && !cmd_hold_i;
+  // Ready after reset
+  // The reset net only clears flops, so "not ready in reset" comes from this
+  // flop. It sets at the first edge after the internal reset ends, and the
+  // first transfer completes one edge later.
+  logic ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign cmd_ready_o = ready_q && !queue_full && !cmd_hold_i;
+  assign cmd_accept  = cmd_valid_i && cmd_ready_o;
   assign error_set   = cmd_accept ? decode_error : '0;
 
   nvp_cmdq_decode u_decode (

@@ -1,7 +1,7 @@
 // APB register file and host interrupt
 //
 // Every access completes in its access phase, so pready only waits for the
-// internal reset. Writes to MODE, FLAGS and the checker registers are refused
+// first edge after reset. Writes to MODE, FLAGS and the checker registers are refused
 // while the unit runs, and any write with a strobe low is refused as well.
 // Control requests and MODE writes leave as one-cycle pulses from flops.
 `include "nvp_assert.svh"
@@ -136,12 +136,25 @@ module nvp_cmdq_regs
   assign watch_hit = offset[11:5] == NVP_REG_WATCH0[11:5] && block_word != 2'd3;
   assign guarded = offset == NVP_REG_MODE || offset == NVP_REG_FLAGS || prot_hit || watch_hit;
 
+  // Ready after reset
+  // PREADY is this flop alone, since a completer's PREADY only counts in the
+  // access phase. Taking it from a flop keeps the reset net out of the logic.
+  logic ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
   // Access
   logic write_access;
   logic refused;
   logic write_ok;
 
-  assign write_access = psel_i && penable_i && pwrite_i;
+  assign write_access = psel_i && penable_i && pwrite_i && ready_q;
   logic bad_vl;
 
   assign bad_vl = offset == NVP_REG_MODE &&
@@ -149,9 +162,7 @@ module nvp_cmdq_regs
   assign refused = write_access && (pstrb_i != 4'hF || (guarded && running) || bad_vl);
   assign write_ok = write_access && !refused;
 
-  // PREADY only matters in an access phase, so we gate it with PSEL. That
-  // keeps the output from being a plain copy of the reset net at the top.
-  assign pready_o = rst_ni && psel_i;
+  assign pready_o = ready_q;
   assign pslverr_o = refused;
 
   // Read data

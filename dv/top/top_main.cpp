@@ -134,7 +134,7 @@ bool reset_mid(TopBench& bench, const nvp::Program& program, const Traffic& traf
   return bench.run(kCycleBound);
 }
 
-// Transfers on the command, APB and result ports in the first cycle after reset
+// Transfers on the command, APB and result ports at the first edge allowed after reset
 bool reset_first(TopBench& bench, const Options&) {
   nvp::Program traffic_program;
   traffic_program.name = "reset_first_traffic";
@@ -164,10 +164,15 @@ bool reset_first(TopBench& bench, const Options&) {
   bench.tick();
   bench.tick();
 
+  // Edges 1 and 2 are behind us. The readies rise after edge 3, so the
+  // command waiting since reset and this APB read both complete at edge 4.
   bench.apb_start(false, kRegId, 0, 0);
   bench.tick();
-  bench.expect_equal("cycle of the first command transfer after reset", release + 2,
+  if (bench.last_accept_cycle() >= release) bench.fail("command transfer before edge 4");
+  bench.tick();
+  bench.expect_equal("cycle of the first command transfer after reset", release + 3,
                      bench.last_accept_cycle());
+  if (bench.apb_busy()) bench.fail("APB read after reset did not complete at edge 4");
   for (int count = 0; count < 8 && bench.apb_busy(); count++) bench.tick();
   if (bench.apb_busy()) {
     bench.fail("APB read of ID in the first cycle after reset did not complete");

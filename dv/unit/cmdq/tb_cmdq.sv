@@ -211,6 +211,7 @@ module tb_cmdq;
   logic [3:0] irq_en_model;
   logic [3:0] irq_status_model;
   bit         idle_before;
+  bit         ready_model;
   bit         halt_expected;
   bit         resume_expected;
   bit         abort_expected;
@@ -243,6 +244,7 @@ module tb_cmdq;
     irq_en_model = '0;
     irq_status_model = '0;
     idle_before = 1'b1;
+    ready_model = 1'b0;
     halt_expected = 1'b0;
     resume_expected = 1'b0;
     abort_expected = 1'b0;
@@ -522,7 +524,7 @@ module tb_cmdq;
     end
 
     // Command FIFO
-    check(cmd_ready_o == (queue_model.size() < NVP_CMDQ_DEPTH), "cmd_ready_o");
+    check(cmd_ready_o == (ready_model && queue_model.size() < NVP_CMDQ_DEPTH), "cmd_ready_o");
     check(fetch_valid_o == (fetched_model < queue_model.size()), "fetch_valid_o");
     if (fetch_valid_o && fetched_model < queue_model.size()) begin
       check(fetch_uop_o == queue_model[fetched_model],
@@ -552,12 +554,12 @@ module tb_cmdq;
     if (mode_wr_expected) check(mode_wr_o == mode_wr_value, "mode_wr_o");
 
     // APB access
-    apb_complete = psel_i && penable_i;
+    check(pready_o == ready_model, "pready_o");
+    apb_complete = psel_i && penable_i && ready_model;
     offset = int'({paddr_i[11:2], 2'b00});
     expected_error = pwrite_i && (pstrb_i != 4'hF || (is_guarded(offset) && running_model()) ||
                                   (offset == RegMode && (pwdata_i[6:0] == 0 || pwdata_i[6:0] > 64)));
     if (apb_complete) begin
-      check(pready_o, "pready_o low in access phase");
       check(pslverr_o == expected_error, $sformatf("pslverr_o at %h", offset));
       if (!pwrite_i) begin
         check(prdata_o == expected_read(offset),
@@ -572,7 +574,7 @@ module tb_cmdq;
 
     // Edge: command FIFO. STATUS.IDLE is taken before the queue moves.
     idle_now = idle_model();
-    cmd_take = cmd_valid_i && queue_model.size() < NVP_CMDQ_DEPTH;
+    cmd_take = cmd_valid_i && ready_model && queue_model.size() < NVP_CMDQ_DEPTH;
     fetch_take = fetched_model < queue_model.size() && fetch_ready_i;
     error_set = '0;
     if (queue_model.size() == NVP_CMDQ_DEPTH) seen_full++;
@@ -656,6 +658,9 @@ module tb_cmdq;
     flags_model = (flags_model & ~flags_clear) | flags_set_i;
     irq_status_model = (irq_status_model & ~irq_clear) | irq_set;
     idle_before = idle_now;
+
+    // Edge: the ready flops set at the first edge after reset
+    ready_model = 1'b1;
   endfunction
 
   // Directed code changes inputs one time unit after the rising edge, and the
@@ -1306,10 +1311,12 @@ module tb_cmdq;
     apb_write(RegIrqStatus, 32'hF);
   endtask
 
-  // Reset in mid-traffic and transfers in the first cycle after it ends
+  // Reset in mid-traffic, and the first transfers after it. Release here is
+  // edge 2 of the synchronizer count, so the readies rise after edge 3 and
+  // the first command and APB access complete at edge 4.
   task automatic test_reset_edges();
     apb_request_t request;
-    $display("reset: first cycle after release");
+    $display("reset: first transfers at edge 4");
     idle_inputs();
 
     // An APB read whose access phase waits through reset
@@ -1321,21 +1328,44 @@ module tb_cmdq;
     steps(3);
     check(apb_phase == 2 && !apb_done, "APB access held in reset");
     release_reset();
+    #1;
+    check(!cmd_ready_o && !pready_o, "ready before edge 3");
     step();
-    check(cmd_fire, "command taken in the first cycle after reset");
-    check(apb_done && apb_rdata == IdValue, "APB read completes in the first cycle after reset");
+    check(!cmd_fire, "command taken at edge 3");
+    check(!apb_done, "APB access completed at edge 3");
+    check(cmd_ready_o && pready_o, "ready low after edge 3");
+    step();
+    check(cmd_fire, "command not taken at edge 4");
+    check(apb_done && apb_rdata == IdValue, "APB read not completed at edge 4");
     cmd_valid_i = 1'b0;
     step();
 
-    // An APB write in the first cycle after release
+    // A CTRL write whose access phase starts before edge 3 pulses halt_req_o
+    // once, after edge 4
+    step(1'b1);
+    step();
+    request = '{write: 1'b1, offset: RegCtrl, data: 32'h1, strobe: 4'hF};
+    apb_requests.push_back(request);
+    step();
+    release_reset();
+    step();
+    check(apb_phase == 2 && !apb_done, "APB write completed at edge 3");
+    check(!halt_req_o, "halt request from a write at edge 3");
+    step();
+    check(apb_done && !apb_error, "APB write not completed at edge 4");
+    check(halt_req_o, "no halt request after edge 4");
+    step();
+    check(!halt_req_o, "halt request longer than one cycle");
+
+    // An IRQ_EN write in the same position lands once
     step(1'b1);
     step();
     request = '{write: 1'b1, offset: RegIrqEn, data: 32'h9, strobe: 4'hF};
     apb_requests.push_back(request);
     step();
     release_reset();
-    step();
-    check(apb_done && !apb_error, "APB write completes in the first cycle after reset");
+    steps(2);
+    check(apb_done && !apb_error, "IRQ_EN write not completed at edge 4");
     step();
     expect_read(RegIrqEn, 32'h9);
     drain();
