@@ -146,6 +146,26 @@ Output load                       10 fF
 ``rst_ni`` is asynchronous and has no timing budget at the ports. Inside the
 unit the synchronized reset is timed to every flop's asynchronous clear.
 
+Most outputs, every ready and valid output included, are driven by flops. The
+outputs in the table below also depend on inputs of the same cycle through
+gates alone. Such a path has the rest of the period between the two budgets
+above: an input that is valid 3.906 ns after the edge must have reached the
+output 11.719 ns after it.
+
+============== ====================================================================
+Output         Inputs of the same cycle
+============== ====================================================================
+``prdata_o``   ``psel_i``, ``pwrite_i``, ``paddr_i``
+``pslverr_o``  ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pstrb_i``,
+               ``pwdata_i``
+============== ====================================================================
+
+PRDATA is selected by PADDR while PSEL is high and PWRITE low, and PSLVERR
+refuses a write in its access phase by address, strobes and, for MODE, the
+VL field of PWDATA. ``make elab`` compares this table with the elaborated
+design bit by bit (``syn/port_paths.py``), and fails on any other output that
+follows an input in the same cycle.
+
 Architectural state
 -------------------
 
@@ -554,9 +574,11 @@ overlaps. For example, an indexed store whose active offsets are 0x0 and
 0x1000 from X holds a load of the eight words from X + 0x800 until that store
 group has drained, although no word is shared. The check stage is in order,
 so every group checked after a waiting load, load or store, waits behind it.
-A load group whose range meets no group in the buffer is not held. It only
-gives way in a cycle in which a store group enters the bank queues, since
-the older store goes first.
+A load group whose range meets no group in the buffer is not held by the
+compare. It still waits while a store group holds the entry of the bank
+queues, which is k cycles or more for a store group whose busiest bank gets
+k words (see the entry and held-word rules above), because a store group that
+has room goes ahead of a load in the same cycle.
 
 binary32 instructions (UNIT 2)
 ------------------------------
