@@ -50,11 +50,16 @@ lint:
 	@echo "lint clean"
 
 # Elaboration of the shipped build: no latch, combinational loop, multiple or
-# missing driver
+# missing driver, no same-cycle path from an input to an output beyond those
+# the specification lists, and the reset on asynchronous flop pins only
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for lib in $(MACRO_LIBS); do [ -f $$lib ] || { echo "missing $$lib"; exit 1; }; done
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_liberty -lib $(MACRO_LIBS); script syn/elab.ys"
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log \
+	  -p "read_liberty -lib $(MACRO_LIBS); script syn/elab.ys; write_json $(BUILD)/elab/nvp.json"
+	$(PYTHON) syn/port_paths.py $(BUILD)/elab/nvp.json doc/interface.rst > $(BUILD)/elab/port_paths.txt \
+	  || { cat $(BUILD)/elab/port_paths.txt; exit 1; }
+	@tail -2 $(BUILD)/elab/port_paths.txt
 	@echo "elab clean"
 
 # Unit testbenches: dv/unit/NAME/tb.f names the sources, top module tb_NAME
