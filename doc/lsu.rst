@@ -269,7 +269,12 @@ Limitations
   extra word, and a read waits while a lower bank of its half reads for the
   same lane. Strided and indexed streams with several words in a bank can
   therefore run below one group per cycle where the banks alone would keep up.
-  Unit-stride streams are not affected.
+  Unit-stride streams are not affected. The rates are given in the interface
+  specification under "Load and store rates".
+- A group with all eight words in one bank needs the whole room of that bank,
+  so it waits until the bank queue is empty and the bank idles for a cycle.
+  Such a stream takes 12 cycles per group, where the bank alone would serve
+  eight words in about 11.
 - The unit is over its cell budget by about 10,000 cells.
 - The unit testbench squashes but never resumes. Resume is covered at the top
   level by ``unit-trap_top`` and the trap cases (for example ``trap_r3`` and
