@@ -1119,23 +1119,35 @@ Handshakes
 
 A read burst is open from its AR handshake to its last R handshake, and a
 write burst from its AW handshake to its B handshake. A write burst lacks
-beats until its W handshake with WLAST.
+beats until the W handshake of its last beat. The rules below count bursts
+at the start of a cycle, after the handshakes of the rising edge that begins
+it.
 
-- ``s_axi_awready_o`` is high exactly in the cycles in which
-  ``s_axi_awvalid_i`` is high and fewer than two accepted write bursts lack
-  beats. The slave therefore holds one write burst that waits for its first W
-  beat while the beats of the one before are still coming, and any number of
-  write bursts waiting for B, up to the limit below.
-- ``s_axi_arready_o`` is high only in a cycle in which ``s_axi_arvalid_i`` is
-  high, and it is always high in such a cycle while at most one read burst is
-  open. Beyond that the slave holds one more read burst that has not started,
-  and a burst starts when the beat addresses of the read bursts before it have
-  all been generated, which runs up to eight beats ahead of R.
+- ``s_axi_awready_o``, ``s_axi_arready_o`` and ``s_axi_wready_o`` are each
+  driven by a flop and do not depend on any input in the same cycle. A ready
+  can be high in a cycle in which its valid is low.
+- ``s_axi_awready_o`` is high in exactly the cycles in which fewer than two
+  write bursts lack beats, apart from reset (see "Reset" below). The slave
+  therefore holds one write burst that waits for its first W beat while the
+  beats of the one before are still coming, and any number of write bursts
+  waiting for B, up to the limit below. For example, a second AW handshake
+  while the first burst still lacks beats takes AWREADY low from the next
+  cycle on, and it rises again in the cycle after the W handshake of the
+  first burst's last beat.
+- ``s_axi_arready_o`` is always high while at most one read burst is open,
+  apart from reset, and it is low while ten are open. Beyond the first
+  burst the slave holds one more read burst that has not started, and a
+  burst starts when the beat addresses of the read bursts before it have all
+  been generated, which runs up to eight beats ahead of R.
 - At most ten read bursts and ten write bursts are open at any time.
-- ``s_axi_wready_o`` stays low until the AW handshake of the burst, so W beats
-  offered ahead of their address wait. A burst's first beat can be taken in
-  the cycle after its AW handshake, or in the cycle after the last beat of the
-  burst before, whichever is later. The last beat of a burst is also held
+- ``s_axi_wready_o`` is low in every cycle in which no write burst lacks
+  beats, so W beats offered ahead of their address wait. The first W beat of
+  a burst whose AW handshake completes at edge n can be taken at edge n + 1
+  at the earliest, and if the burst before still lacks beats then, at the
+  edge after the one that takes that burst's last beat at the earliest. With
+  AWVALID and WVALID raised together and held, a one-beat write to an idle
+  slave thus completes AW at edge n and W at edge n + 1. WREADY can also be
+  low while the write buffer is full, and the last beat of a burst is held
   while eight earlier write bursts wait for their B. The slave counts beats
   from AWLEN and does not use WLAST. WLAST must be high on the last beat and
   only there.
@@ -1158,6 +1170,12 @@ and BRESP is SLVERR when any beat of the write burst was refused, otherwise
 OKAY. A legal burst lies entirely below or entirely above 0x20000, because the
 protocol keeps a burst within a 4 KiB page. An INCR burst that breaks that
 rule and runs across 0x20000 is served up to 0x1FFFF and refused from there.
+An INCR burst whose address carries out of bit 31 is refused from the beat
+after the carry to the end of the burst, although the low 32 bits of those
+addresses lie in the TCM. For example, an INCR read of four 4-byte beats at
+0xFFFFFFF8 returns four beats of RDATA 0 with RRESP SLVERR (the first two
+because they lie above 0x20000, the last two because they follow the carry),
+and the same write changes no byte of the TCM and is answered SLVERR.
 A burst with a size above 8 bytes, the reserved burst type 3, a FIXED burst of
 more than 16 beats, or a WRAP burst of another length or with an unaligned
 start is refused on every beat in the same way. Handshakes, beat counts and
@@ -1183,7 +1201,9 @@ protocol does not let a master withdraw a transfer it has offered, so the
 unit's reset may be asserted alone only while the port is idle (no burst open
 and no valid high). In mid-traffic the DMA master must be reset together with
 the unit. The first address handshakes after a reset complete at the edge
-given under "Reset" below.
+given under "Reset" below. The internal reset clears the WREADY flop as well,
+but WREADY rises only after an AW handshake, so the first W beat after a
+reset can be taken at edge 5 at the earliest.
 
 Register map
 ------------
