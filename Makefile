@@ -50,7 +50,7 @@ lint:
 	@echo "lint clean"
 
 # Elaboration of the shipped build: no latch, combinational loop, multiple or
-# missing driver
+# missing driver, and no AXI4 input that reaches an AXI4 output through gates
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for lib in $(MACRO_LIBS); do [ -f $$lib ] || { echo "missing $$lib"; exit 1; }; done

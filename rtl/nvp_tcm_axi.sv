@@ -285,9 +285,7 @@ module nvp_tcm_axi
     logic [3:0] strobes;
 
     assign strobes = write_strb[source_q[b]][4*Half+:4];
-    // No macro is enabled in reset. A simulation that starts in reset has no
-    // reset edge, so the plan flops keep random values until the first clock.
-    assign bank_en_o[b] = rst_ni && slot && (read_en_q[b] || write_en_q[b]);
+    assign bank_en_o[b] = slot && (read_en_q[b] || write_en_q[b]);
     assign bank_we_o[b] = write_en_q[b];
     assign bank_row_o[b] = row_q[b];
     assign bank_wdata_o[b] = write_data[source_q[b]][32*Half+:32];
@@ -321,9 +319,12 @@ module nvp_tcm_axi
 
   `NVP_ASSERT(OneRowPerBank, plan |-> !row_clash)
 `endif
-  // Checked through reset as well, which is when it matters
-  `NVP_ASSERT(NoReadyInReset, !rst_ni |-> !(s_axi_awready_o || s_axi_wready_o || s_axi_arready_o),
+  // Checked through reset as well, from the edge after a reset edge on, so
+  // that the random flops of a simulation started in reset are not sampled.
+  // The edge at which the reset ends is included.
+  `NVP_ASSERT(NoReadyInReset, !rst_ni |=> !(s_axi_awready_o || s_axi_wready_o || s_axi_arready_o),
               clk_i, 1'b1)
+  `NVP_ASSERT(NoBankInReset, !rst_ni |=> bank_en_o == '0, clk_i, 1'b1)
   `NVP_ASSERT(BankReadOrWrite, (read_en_d & write_en_d) == '0)
   `NVP_ASSERT(BankOnlyInSlot, bank_en_o != '0 |-> slot)
   `NVP_ASSERT(ReadPriorityTakesAll,

@@ -5,7 +5,9 @@
 // the cycle of the last step. A burst that the slave cannot serve (a size
 // above 8 bytes, the reserved burst type, a FIXED burst of more than 16 beats,
 // or a WRAP of the wrong length or alignment) marks every beat as an error,
-// and so does any beat whose address is at or above the end of the TCM.
+// and so does any beat whose address is at or above the end of the TCM or
+// follows a carry out of bit 31. Besides the current beat it shows the beat
+// it will hold after the edge, from which the write side sets its ready flop.
 `include "nvp_assert.svh"
 
 module nvp_tcm_axi_addr
@@ -21,7 +23,8 @@ module nvp_tcm_axi_addr
     input  logic          [               2:0] size_i,
     input  logic          [               1:0] burst_i,
     input  logic                               step_i,
-    output nvp_axi_beat_t                      beat_o
+    output nvp_axi_beat_t                      beat_o,
+    output nvp_axi_beat_t                      next_beat_o
 );
 
   localparam int unsigned WrapW = 8;
@@ -32,6 +35,7 @@ module nvp_tcm_axi_addr
   logic [               1:0] size_q;
   logic [               1:0] burst_q;
   logic                      bad_burst_q;
+  logic                      carried_q;
 
   // Burst checks
   logic [               2:0] start_mask;
@@ -51,12 +55,13 @@ module nvp_tcm_axi_addr
   logic [               2:0] size_mask;
   logic [NVP_AXI_ADDR_W-1:0] aligned;
   logic [NVP_AXI_ADDR_W-1:0] incremented;
+  logic                      carry;
   logic [         WrapW-1:0] wrap_mask;
   logic [NVP_AXI_ADDR_W-1:0] next_addr;
 
   assign size_mask = 3'((4'b0001 << size_q) - 4'b0001);
   assign aligned = addr_q & ~NVP_AXI_ADDR_W'(size_mask);
-  assign incremented = aligned + (NVP_AXI_ADDR_W'(1) << size_q);
+  assign {carry, incremented} = {1'b0, aligned} + ((NVP_AXI_ADDR_W + 1)'(1) << size_q);
   assign wrap_mask = ((WrapW'(len_q[3:0]) + 1'b1) << size_q) - 1'b1;
 
   always_comb begin
@@ -70,6 +75,40 @@ module nvp_tcm_axi_addr
     endcase
   end
 
+  // Burst state after the edge
+  logic [NVP_AXI_ADDR_W-1:0] addr_d;
+  logic [               7:0] len_d;
+  logic [               7:0] count_d;
+  logic [               1:0] size_d;
+  logic [               1:0] burst_d;
+  logic                      bad_burst_d;
+  logic                      carried_d;
+
+  always_comb begin
+    addr_d = addr_q;
+    len_d = len_q;
+    count_d = count_q;
+    size_d = size_q;
+    burst_d = burst_q;
+    bad_burst_d = bad_burst_q;
+    carried_d = carried_q;
+    if (start_i) begin
+      addr_d = addr_i;
+      len_d = len_i;
+      count_d = '0;
+      size_d = size_i[1:0];
+      burst_d = burst_i;
+      bad_burst_d = bad_burst;
+      carried_d = 1'b0;
+    end else if (step_i) begin
+      addr_d = next_addr;
+      count_d = count_q + 1'b1;
+      // Only INCR can carry: a WRAP window is aligned, and the carry out of
+      // its increment is masked off with the high bits.
+      carried_d = carried_q || (burst_q == NVP_AXI_INCR && carry);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       addr_q <= '0;
@@ -78,42 +117,46 @@ module nvp_tcm_axi_addr
       size_q <= '0;
       burst_q <= NVP_AXI_INCR;
       bad_burst_q <= 1'b0;
-    end else if (start_i) begin
-      addr_q <= addr_i;
-      len_q <= len_i;
-      count_q <= '0;
-      size_q <= size_i[1:0];
-      burst_q <= burst_i;
-      bad_burst_q <= bad_burst;
-    end else if (step_i) begin
-      addr_q  <= next_addr;
-      count_q <= count_q + 1'b1;
+      carried_q <= 1'b0;
+    end else begin
+      addr_q <= addr_d;
+      len_q <= len_d;
+      count_q <= count_d;
+      size_q <= size_d;
+      burst_q <= burst_d;
+      bad_burst_q <= bad_burst_d;
+      carried_q <= carried_d;
     end
   end
 
-  // Byte lanes of the beat
-  logic [NVP_AXI_STRB_W-1:0] size_lanes;
-  logic [               2:0] aligned_low;
-
-  always_comb begin
-    unique case (size_q)
+  // Beat from the burst state
+  function automatic nvp_axi_beat_t beat_of(logic [NVP_AXI_ADDR_W-1:0] addr, logic [1:0] size,
+                                            logic refused, logic last);
+    nvp_axi_beat_t beat;
+    logic [2:0] mask;
+    logic [NVP_AXI_STRB_W-1:0] size_lanes;
+    mask = 3'((4'b0001 << size) - 4'b0001);
+    unique case (size)
       2'd0: size_lanes = 8'h01;
       2'd1: size_lanes = 8'h03;
       2'd2: size_lanes = 8'h0F;
       default: size_lanes = 8'hFF;
     endcase
-  end
+    beat.dword = addr[NVP_TCM_ADDR_W-1:3];
+    beat.lanes = (8'hFF << addr[2:0]) & (size_lanes << (addr[2:0] & ~mask));
+    beat.words = {|beat.lanes[7:4], |beat.lanes[3:0]};
+    beat.error = refused || addr[NVP_AXI_ADDR_W-1:NVP_TCM_ADDR_W] != '0;
+    beat.last = last;
+    return beat;
+  endfunction
 
-  assign aligned_low  = addr_q[2:0] & ~size_mask;
-
-  assign beat_o.dword = addr_q[NVP_TCM_ADDR_W-1:3];
-  assign beat_o.lanes = (8'hFF << addr_q[2:0]) & (size_lanes << aligned_low);
-  assign beat_o.words = {|beat_o.lanes[7:4], |beat_o.lanes[3:0]};
-  assign beat_o.error = bad_burst_q || addr_q[NVP_AXI_ADDR_W-1:NVP_TCM_ADDR_W] != '0;
-  assign beat_o.last  = count_q == len_q;
+  assign beat_o = beat_of(addr_q, size_q, bad_burst_q || carried_q, count_q == len_q);
+  assign next_beat_o = beat_of(addr_d, size_d, bad_burst_d || carried_d, count_d == len_d);
 
   `NVP_ASSERT(AddrStartAfterLast, start_i && step_i |-> beat_o.last)
   `NVP_ASSERT(AddrStepsWithinBurst, step_i |-> count_q <= len_q)
   `NVP_ASSERT(AddrLanesSet, beat_o.lanes != '0)
+  `NVP_ASSERT(AddrNextBeat, 1'b1 |=> beat_o == $past(next_beat_o))
+  `NVP_COVER(AddrCarry, step_i && burst_q == NVP_AXI_INCR && carry)
 
 endmodule

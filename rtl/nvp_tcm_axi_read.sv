@@ -64,28 +64,34 @@ module nvp_tcm_axi_read
   assign step = busy_q && !ring_full;
   assign free = !busy_q || (step && beat.last);
 
-  // Address handshake. Ready waits for valid, so that an idle slave shows no
-  // ready, and it follows the internal reset directly. A burst goes straight
-  // to a free generator, otherwise it waits in next_q.
+  // Address handshake. A burst goes straight to a free generator, otherwise
+  // it waits in next_q. Ready has its own flop, equal to !next_valid_q except
+  // in the first cycle after reset, so that it rises one edge after the reset
+  // ends and no gate lies between ARVALID and ARREADY.
+  logic          arready_q;
   logic          take;
   logic          start;
+  logic          next_valid_d;
   nvp_axi_addr_t start_burst;
+  nvp_axi_beat_t unused_next_beat;
 
-  assign arready_o = rst_ni && arvalid_i && !next_valid_q;
-  assign take = arvalid_i && arready_o;
+  assign arready_o = arready_q;
+  assign take = arvalid_i && arready_q;
   assign start = free && (next_valid_q || take);
   assign start_burst = next_valid_q ? next_q : ar_i;
+  assign next_valid_d = (next_valid_q || take) && !start;
 
   nvp_tcm_axi_addr u_addr (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(start),
-      .addr_i (start_burst.addr),
-      .len_i  (start_burst.len),
-      .size_i (start_burst.size),
-      .burst_i(start_burst.burst),
-      .step_i (step),
-      .beat_o (beat)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start),
+      .addr_i     (start_burst.addr),
+      .len_i      (start_burst.len),
+      .size_i     (start_burst.size),
+      .burst_i    (start_burst.burst),
+      .step_i     (step),
+      .beat_o     (beat),
+      .next_beat_o(unused_next_beat)
   );
 
   // Candidates for the slot
@@ -154,6 +160,7 @@ module nvp_tcm_axi_read
     if (!rst_ni) begin
       busy_q <= 1'b0;
       next_valid_q <= 1'b0;
+      arready_q <= 1'b0;
       id_q <= '0;
       head_q <= '0;
       plan_q <= '0;
@@ -168,11 +175,8 @@ module nvp_tcm_axi_read
       end else if (free) begin
         busy_q <= 1'b0;
       end
-      if (take && !start) begin
-        next_valid_q <= 1'b1;
-      end else if (start) begin
-        next_valid_q <= 1'b0;
-      end
+      next_valid_q <= next_valid_d;
+      arready_q <= !next_valid_d;
       if (step) begin
         tail_q <= tail_q + 1'b1;
       end

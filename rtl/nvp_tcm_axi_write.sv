@@ -53,6 +53,8 @@ module nvp_tcm_axi_write
   logic                                                   busy_q;
   logic                                                   error_q;
   logic                                                   next_valid_q;
+  logic                                                   awready_q;
+  logic                                                   wready_q;
   nvp_axi_addr_t                                          next_q;
   logic          [  NVP_AXI_ID_W-1:0]                     id_q;
   nvp_axi_ptr_t                                           head_q;
@@ -84,35 +86,39 @@ module nvp_tcm_axi_write
   // The plan enables banks from the entry's words, so a merge may not widen them
   assign merge = !ring_empty && !(slot_i && newest_planned) && beat_q[newest].dword == beat.dword &&
                  (beat.words & ~beat_q[newest].words) == '0;
-  assign wready_o = rst_ni && busy_q && (beat.error || merge || !ring_full) &&
-                    !(beat.last && queue_full);
-  assign accept = wvalid_i && wready_o;
+  assign wready_o = wready_q;
+  assign accept = wvalid_i && wready_q;
   assign store = accept && !beat.error;
   assign finish = accept && beat.last;
   assign strobes = wstrb_i & beat.lanes;
 
   // Address handshake. A burst goes straight to the generator when the
   // generator is free or takes its last beat in this cycle, otherwise it
-  // waits in next_q.
+  // waits in next_q. AWREADY has its own flop, equal to !next_valid_q except
+  // in the first cycle after reset.
   logic          take;
   logic          start;
+  logic          next_valid_d;
   nvp_axi_addr_t start_burst;
+  nvp_axi_beat_t next_beat;
 
-  assign awready_o = rst_ni && awvalid_i && !next_valid_q;
-  assign take = awvalid_i && awready_o;
+  assign awready_o = awready_q;
+  assign take = awvalid_i && awready_q;
   assign start = (!busy_q || finish) && (next_valid_q || take);
   assign start_burst = next_valid_q ? next_q : aw_i;
+  assign next_valid_d = (next_valid_q || take) && !start;
 
   nvp_tcm_axi_addr u_addr (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(start),
-      .addr_i (start_burst.addr),
-      .len_i  (start_burst.len),
-      .size_i (start_burst.size),
-      .burst_i(start_burst.burst),
-      .step_i (accept),
-      .beat_o (beat)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start),
+      .addr_i     (start_burst.addr),
+      .len_i      (start_burst.len),
+      .size_i     (start_burst.size),
+      .burst_i    (start_burst.burst),
+      .step_i     (accept),
+      .beat_o     (beat),
+      .next_beat_o(next_beat)
   );
 
   // Candidates and planned entries
@@ -153,12 +159,51 @@ module nvp_tcm_axi_write
   assign bresp_o = queue_error_q[queue_head] ? NVP_AXI_SLVERR : NVP_AXI_OKAY;
   assign respond = bvalid_o && bready_i;
 
+  // WREADY for the next cycle. The data handshake rule is applied to the
+  // state after this edge, so the flop holds what a gate on that state
+  // would give, and W keeps one beat per cycle without a skid register.
+  nvp_axi_ptr_t                       tail_d;
+  nvp_axi_ptr_t                       head_d;
+  nvp_axi_ptr_t                       plan_d;
+  nvp_axi_ptr_t                       queue_tail_d;
+  nvp_axi_ptr_t                       queue_head_d;
+  logic         [NVP_AXI_DWORD_W-1:0] newest_dword_d;
+  logic         [                1:0] newest_words_d;
+  logic                               busy_d;
+  logic                               merge_d;
+  logic                               ring_full_d;
+  logic                               queue_full_d;
+  logic                               wready_d;
+
+  assign tail_d = tail_q + nvp_axi_ptr_t'(store && !merge);
+  assign head_d = slot_i ? plan_q : head_q;
+  assign plan_d = plan_i ? plan_q + plan_count_i : plan_q;
+  assign queue_tail_d = queue_tail_q + nvp_axi_ptr_t'(finish);
+  assign queue_head_d = queue_head_q + nvp_axi_ptr_t'(respond);
+  assign busy_d = start || (busy_q && !finish);
+  assign newest_dword_d = store && !merge ? beat.dword : beat_q[newest].dword;
+  assign newest_words_d = store && !merge ? beat.words : beat_q[newest].words;
+
+  // The phase counter runs freely, so the cycle after the plan is the slot
+  assign merge_d = tail_d != head_d && !(plan_i && plan_d == tail_d) &&
+                   newest_dword_d == next_beat.dword && (next_beat.words & ~newest_words_d) == '0;
+  assign ring_full_d = (tail_d - head_d) == (NVP_AXI_BEAT_W + 1)'(Beats);
+  assign queue_full_d = (queue_tail_d - queue_head_d) == (NVP_AXI_BEAT_W + 1)'(Responses);
+  assign wready_d = busy_d && (next_beat.error || merge_d || !ring_full_d) &&
+                    !(next_beat.last && queue_full_d);
+
+  // The strobes are cut to the lanes only once the beat is taken
+  logic unused_next_lanes;
+  assign unused_next_lanes = ^next_beat.lanes;
+
   // Burst and ring control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
       error_q <= 1'b0;
       next_valid_q <= 1'b0;
+      awready_q <= 1'b0;
+      wready_q <= 1'b0;
       id_q <= '0;
       head_q <= '0;
       plan_q <= '0;
@@ -173,36 +218,24 @@ module nvp_tcm_axi_write
         error_q <= error_q || beat.error;
       end
       if (start) begin
-        busy_q <= 1'b1;
         error_q <= 1'b0;
         id_q <= start_burst.id;
-      end else if (finish) begin
-        busy_q <= 1'b0;
       end
-      if (take && !start) begin
-        next_valid_q <= 1'b1;
-      end else if (start) begin
-        next_valid_q <= 1'b0;
-      end
-      if (store && !merge) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (plan_i) begin
-        plan_q <= plan_q + plan_count_i;
-      end
-      if (slot_i) begin
-        head_q <= plan_q;
-      end
+      busy_q <= busy_d;
+      next_valid_q <= next_valid_d;
+      awready_q <= !next_valid_d;
+      wready_q <= wready_d;
+      tail_q <= tail_d;
+      plan_q <= plan_d;
+      head_q <= head_d;
       for (int q = 0; q < Responses; q++) begin
         queue_ahead_q[q] <= queue_ahead_q[q] > written ? queue_ahead_q[q] - written : '0;
       end
       if (finish) begin
         queue_ahead_q[queue_tail_q[NVP_AXI_BEAT_W-1:0]] <= ahead;
-        queue_tail_q <= queue_tail_q + 1'b1;
       end
-      if (respond) begin
-        queue_head_q <= queue_head_q + 1'b1;
-      end
+      queue_tail_q <= queue_tail_d;
+      queue_head_q <= queue_head_d;
     end
   end
 
@@ -238,7 +271,6 @@ module nvp_tcm_axi_write
   `NVP_ASSERT(WLastOnLastBeat, accept |-> wlast_i == beat.last)
   `NVP_ASSERT(BValidHeld, bvalid_o && !bready_i |=> bvalid_o)
   `NVP_ASSERT(BStable, bvalid_o && !bready_i |=> $stable({bid_o, bresp_o}))
-  `NVP_ASSERT(BAfterItsEntries, bvalid_o |-> queue_ahead_q[queue_head] == '0)
   `NVP_ASSERT(AheadWithinRing, finish |-> ahead <= (NVP_AXI_BEAT_W + 1)'(Beats))
   `NVP_ASSERT(QueueBounded, (queue_tail_q - queue_head_q) <= (NVP_AXI_BEAT_W + 1)'(Responses))
   `NVP_ASSERT(WaitingBehindBusy, next_valid_q |-> busy_q)
@@ -250,6 +282,37 @@ module nvp_tcm_axi_write
   `NVP_ASSERT_KNOWN(BReadyKnown, bready_i)
   `NVP_ASSERT_KNOWN(AwKnown, awvalid_i ? aw_i : '0)
   `NVP_ASSERT_KNOWN(WKnown, wvalid_i ? {wstrb_i, wlast_i} : '0)
+`ifndef SYNTHESIS
+  // B against its entries, counted apart from the countdown that drives
+  // BVALID: entries in at the tail and out at the slot on wide counters, and
+  // the count in at each burst's WLAST handshake
+  int unsigned entries_in_q;
+  int unsigned entries_out_q;
+  int unsigned burst_end_q[$];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_in_q <= 0;
+      entries_out_q <= 0;
+      burst_end_q.delete();
+    end else begin
+      entries_in_q <= entries_in_q + 32'(store && !merge);
+      entries_out_q <= entries_out_q + 32'(written);
+      if (bvalid_o && bready_i && burst_end_q.size() != 0) begin
+        void'(burst_end_q.pop_front());
+      end
+      if (wvalid_i && wready_o && wlast_i) begin
+        burst_end_q.push_back(entries_in_q + 32'(store && !merge));
+      end
+    end
+  end
+
+  `NVP_ASSERT(BAfterItsEntries,
+              bvalid_o |-> burst_end_q.size() != 0 && entries_out_q >= burst_end_q[0])
+`endif
+  `NVP_ASSERT(WReadyAhead, wready_o == (busy_q && (beat.error || merge || !ring_full) &&
+                                        !(beat.last && queue_full)))
+  `NVP_COVER(AwReadyWithoutValid, awready_o && !awvalid_i)
   `NVP_COVER(WBackpressure, wvalid_i && !wready_o && busy_q)
   `NVP_COVER(FixedMerge, store && merge)
   `NVP_COVER(BurstWaits, take && !start)

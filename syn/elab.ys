@@ -13,3 +13,7 @@ check -assert -nolatches
 # a top-level output without a driver becomes an $anyseq cell here
 setundef -undriven -anyseq o:*
 select -assert-none t:$anyseq
+
+# every AXI4 output comes from flops, so no AXI4 input may reach one through
+# gates alone
+select -assert-none o:s_axi_* %cie* i:s_axi_* %i

@@ -16,7 +16,7 @@ module tb_tcm;
   localparam logic [1:0] SlvErr = 2'b10;
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
 
   always #5 clk_i = ~clk_i;
 
@@ -263,6 +263,11 @@ module tb_tcm;
     end
     if (allow_errors && chance(8)) b.addr = b.addr + 32'(TcmBytes) * (1 + below(3));
     if (allow_errors && chance(2)) b.addr[31] = 1'b1;
+    // Now and then an INCR burst that carries out of bit 31
+    if (allow_errors && b.burst == Incr && b.len > 0 && chance(2)) begin
+      longint span = (longint'(b.len) + 1) << b.size;
+      b.addr = 32'(64'h1_0000_0000 - 1 - below(int'(span - 1)));
+    end
     return b;
   endfunction
 
@@ -325,21 +330,31 @@ module tb_tcm;
   longint w_cycles[$];
   longint r_cycles[$];
 
+  // No ready may be high in the cycle that follows the edge at which the reset ends
+  bit released = 1'b0;
+
   always @(negedge clk_i) begin
     if (!rst_ni) begin
       open_reads = 0;
       open_writes = 0;
       lacking_writes = 0;
+      released = 1'b0;
     end else begin
-      if (arready && open_reads >= 10) fail("AR taken with ten read bursts open");
-      if (arvalid && !arready && open_reads <= 1) begin
-        fail($sformatf("AR refused with %0d read bursts open", open_reads));
+      if (!released) begin
+        if (awready || arready || wready) fail("ready high in the first cycle after reset");
+      end else begin
+        if (arready && open_reads >= 10) fail("AR ready with ten read bursts open");
+        if (!arready && open_reads <= 1) begin
+          fail($sformatf("AR not ready with %0d read bursts open", open_reads));
+        end
+        if (awready && open_writes >= 10) fail("AW ready with ten write bursts open");
+        if (awready != (lacking_writes < 2)) begin
+          fail($sformatf("AW ready %0d with %0d write bursts lacking beats", awready,
+                         lacking_writes));
+        end
       end
-      if (awready && open_writes >= 10) fail("AW taken with ten write bursts open");
-      if (awvalid && awready != (lacking_writes < 2)) begin
-        fail($sformatf("AW ready %0d with %0d write bursts lacking beats", awready,
-                       lacking_writes));
-      end
+      if (wready && lacking_writes == 0) fail("W ready with no write burst lacking beats");
+      released = 1'b1;
       if (arvalid && arready) open_reads++;
       if (rvalid && rready && rlast) open_reads--;
       if (awvalid && awready) begin
@@ -988,6 +1003,17 @@ module tb_tcm;
     read_burst(make_burst(32'h2304, 3, 3, Wrap));
     write_burst(make_burst(32'h2380, 16, 2, Fixed));
     read_burst(make_burst(32'h2380, 255, 3, Fixed));
+    // INCR bursts that carry out of bit 31 refuse every beat from the carry
+    // on. The reads of the bottom of the TCM below show that nothing landed.
+    write_burst(make_burst(32'hFFFFFFF8, 1, 3, Incr), 1'b1);
+    read_burst(make_burst(32'hFFFFFFF8, 1, 3, Incr));
+    write_burst(make_burst(32'hFFFFFFF8, 3, 2, Incr), 1'b1);
+    read_burst(make_burst(32'hFFFFFFF8, 3, 2, Incr));
+    write_burst(make_burst(32'hFFFFFFFA, 15, 0, Incr), 1'b1);
+    read_burst(make_burst(32'hFFFFFFFA, 15, 0, Incr));
+    write_burst(make_burst(32'hFFFFFC00, 255, 3, Incr), 1'b1);
+    read_burst(make_burst(32'hFFFFFC03, 255, 3, Incr));
+    read_burst(make_burst(32'h00000000, 127, 3, Incr));
     // Exclusive access is served as a normal one
     b = make_burst(32'h2400, 7, 3, Incr);
     b.lock = 1'b1;
@@ -1104,7 +1130,7 @@ module tb_tcm;
     wvalid = 1'b0;
     idle_cycles(3);
 
-    // Address valid waits through reset and is taken in the first cycle after it
+    // Address and data valid wait through reset
     arid = 4'h9;
     araddr = 32'h0B000;
     arlen = 8'd7;
@@ -1124,10 +1150,16 @@ module tb_tcm;
     wlast = 1'b1;
     wvalid = 1'b1;
     idle_cycles(2);
+
+    // The reset ends at this edge. The ready flops set at the next one, and
+    // AW and AR complete at the one after, W at the edge after its AW.
     rst_ni = 1'b1;
     step(ar_taken, aw_taken, w_taken);
-    if (!ar_taken) fail("AR not taken in the first cycle after reset");
-    if (!aw_taken) fail("AW not taken in the first cycle after reset");
+    if (ar_taken || aw_taken || w_taken) fail("handshake at the first edge after reset");
+    step(ar_taken, aw_taken, w_taken);
+    if (!ar_taken) fail("AR not taken at the second edge after reset");
+    if (!aw_taken) fail("AW not taken at the second edge after reset");
+    if (w_taken) fail("W taken at the edge of its AW handshake");
     arvalid = 1'b0;
     awvalid = 1'b0;
     begin
@@ -1135,7 +1167,9 @@ module tb_tcm;
       first_read.id = 4'h9;
       fork
         begin
-          do step(ar_taken, aw_taken, w_taken); while (!w_taken);
+          step(ar_taken, aw_taken, w_taken);
+          if (!w_taken) fail("W not taken at the edge after its AW handshake");
+          while (!w_taken) step(ar_taken, aw_taken, w_taken);
           wvalid = 1'b0;
           while (!(bvalid && bready)) @(negedge clk_i);
           if (bid != 4'h6 || bresp != Okay) fail("write after reset answered wrongly");
@@ -1163,7 +1197,9 @@ module tb_tcm;
   // Sequence
   initial begin
     for (int a = 0; a < TcmBytes; a++) known[a] = 1'b0;
-    rst_ni = 1'b0;
+    // A reset edge before the first clock, as at power-up, where the flops
+    // clear without one
+    #1 rst_ni = 1'b0;
     idle_cycles(3);
     rst_ni = 1'b1;
     idle_cycles(1);
