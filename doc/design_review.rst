@@ -106,9 +106,9 @@ in the last full ``make test`` run on this tree.
 
    * - 3-1
      - Medium
-     - AWVALID and ARVALID reach AWREADY and ARREADY through gates alone, because the specification makes each ready high only in a cycle in which its valid is high. The AXI4 protocol allows no combinational path from input to output on a slave port
-     - Not made yet. Ready will depend on the slave's own state only, and the specification and the harness's handshake checker will follow. Listed in the README's known issues
-     - None yet. ``axi_random_1`` to ``_3`` and ``unit-tcm`` check today's rule
+     - AWVALID and ARVALID reached AWREADY and ARREADY through gates alone, because the specification made each ready high only in a cycle in which its valid was high. The AXI4 protocol lets a slave's ready wait for valid, so the port kept the protocol. The fault is the path from an input port to an output port, which spends the input's and the output's budget of "Port timing" in one cycle, while an integrator who places a 64 MHz slave across a chip expects ready from a flop
+     - AWREADY, ARREADY and WREADY each come from a flop. AWREADY and ARREADY load the next value of ``!next_valid_q``, so ``next_q`` is the skid register of the address channels. WREADY loads the data handshake rule applied to the state after the edge and needs no skid register. The specification gives the ready rules for every cycle, whatever the valid, and the first edge at which a W beat can be taken. Every handshake of ``unit-tcm`` before its reset case falls in the same cycle as before the change
+     - ``make elab`` (no AXI4 input of nvp_top reaches an AXI4 output through gates); ``unit-tcm`` (the ready rules in every cycle with the valid high or low, the assertion ``WReadyAhead`` and the rates of "TCM and AXI slave")
    * - 3-2
      - Medium
      - A reset of the unit alone while a W beat waits strands the master, which must keep the beat. After the reset the held beat becomes the first beat of the next burst
@@ -117,25 +117,30 @@ in the last full ``make test`` run on this tree.
    * - 3-3
      - Low
      - An INCR write of two 8-byte beats at 0xFFFFFFF8 wraps its address to 0x0, so the second beat writes TCM bytes 0 to 7 although such a burst crosses a 4 KiB page
-     - Not made yet. The address generator will keep the refusal of a burst once a beat is refused for its address or the address carries out of bit 31. Listed in the README's known issues
-     - None yet. ``axi_errors`` will take the shape as a write and as a read
+     - The address generator sets a flop at a carry out of bit 31 in an INCR burst, and every beat from the carry to the end of the burst is refused (no write, RDATA 0, SLVERR). The rule is in the "Errors" paragraph of the specification's "AXI4 slave" section
+     - ``unit-tcm`` (writes and reads of two 8-byte and four 4-byte beats at 0xFFFFFFF8, sixteen 1-byte beats at 0xFFFFFFFA and 256 8-byte beats at 0xFFFFFC00, then a read of the bottom 1 KiB of the TCM, and random INCR bursts across 0xFFFFFFFF among the refused bursts)
    * - 3-4
      - Low
      - The assertion that a B waits for its burst's entries restates the expression that drives BVALID, so it cannot fail
-     - Not made yet. The assertion will compare the ring head with the tail recorded at WLAST. Listed in the README's known issues
-     - None yet
+     - ``BAfterItsEntries`` now counts ring entries in at the tail and out at the slot on simulation-only counters, records the count in at each WLAST handshake and allows a B only once the count out has reached the record of its burst. It was run once on a copy of the RTL outside the tree with a deliberate test bug that entered each burst into the response queue with one entry fewer ahead of it, so that its B came one entry early. ``BAfterItsEntries`` fired in ``unit-tcm`` at simulation time 14,885, about 1,490 cycles in, during the first fill of the TCM. With the old assertion the same bug passed ``unit-tcm``
+     - ``unit-tcm`` (the assertion holds in every cycle)
    * - 3-5
      - Low
      - The AWREADY rule did not say whether a WLAST in the same cycle counts, and "exactly" clashed with reset, where every ready is low
-     - Not made yet in the specification text. The count is taken at the start of the cycle, as ``unit-tcm`` and the harness already check
-     - ``unit-tcm``; ``axi_random_1`` to ``_3``
+     - The handshake rules now count bursts at the start of a cycle, after the handshakes of the edge that begins it, and the ready rules hold apart from reset, whose edges the specification's "Reset" section gives
+     - ``unit-tcm`` (the AWREADY rule in every cycle, and no ready in the cycle after the edge at which the reset ends)
    * - 3-6
      - Low
      - The unit notes say a read entry may use any bank the write side does not, but the RTL holds a read back from every bank a waiting write entry needs, used this slot or not. This costs rate only
-     - The notes are to be corrected or the gate narrowed to the banks taken. Rate only, listed in the README's known issues
-     - None yet
-
+     - The unit notes now say what the RTL does, for both sides. The gate was not narrowed. Rate only, listed in the README's known issues
+     - None. No test measures the rate it costs
+   * - 3-7
+     - Low
+     - The synchronized reset fed gates besides flop clears: the ready outputs and the bank enables of the AXI slot were ANDed with ``rst_ni``. "Port timing" times that net only to the asynchronous clears, so its paths through the gates to the ports and the macro enables went untimed
+     - The ready flops and the plan flops, which the reset clears, keep the ports and the bank enables low in reset. The reset net of nvp_tcm reaches flop clears only. AWREADY and ARREADY set at the first edge after the reset ends, and the first AW and AR handshakes complete at the edge after that, as the specification's "Reset" section gives
+     - ``unit-tcm`` (no handshake at the first edge after the reset ends, AW and AR at the second, W at the third; assertions ``NoReadyInReset`` and ``NoBankInReset``)
 
 Rows R1 to R12 come from the first review, rows 2-1 to 2-5 from the second, and
 rows 3-1 to 3-6 from the review of the AXI4 slave that accepts addresses ahead
-of its data.
+of its data. Row 3-7 came up when the slave's ready outputs were moved to
+flops.

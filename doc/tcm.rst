@@ -48,8 +48,13 @@ AXI slave
 (``nvp_tcm_axi_write``) and the slot plan. Each side has an address generator
 (``nvp_tcm_axi_addr``) that holds one burst and steps through its FIXED, INCR
 or WRAP addresses one beat per cycle. The generator also marks the beats that
-are refused: every beat of a burst the slave cannot serve, and any beat at or
-above 128 KiB. A refused beat needs no bank. On the read side it still passes
+are refused: every beat of a burst the slave cannot serve, any beat at or
+above 128 KiB, and every beat of an INCR burst from a carry out of bit 31 on.
+The carry sets a flop (``carried_q``) that stays set to the end of the burst,
+because the wrapped address would otherwise point into the bottom of the TCM.
+An INCR burst of two 8-byte beats at 0xFFFFFFF8, for example, has its second
+beat at 0x0 after the carry, and that beat is refused like the first. A
+refused beat needs no bank. On the read side it still passes
 through the plan so that it returns in order, with zero data and SLVERR, and on
 the write side it is accepted and dropped, and only sets the error bit that
 BRESP reports.
@@ -57,7 +62,12 @@ BRESP reports.
 Beside the generator each side has one register (``next_q``) for an accepted
 burst that has not started. An address goes straight into the generator when
 the generator is free or steps the last beat of its burst in that cycle, and
-otherwise into ``next_q``, whose ready is simply ``!next_valid_q``. When the
+otherwise into ``next_q``. AWREADY and ARREADY come from flops of their own
+(``awready_q`` and ``arready_q``) that load ``!next_valid_d``, the value
+``next_valid_q`` will have after the edge. They therefore equal
+``!next_valid_q`` in every cycle but the first one after reset, and ``next_q``
+serves as the skid register that lets the port take an address in every
+cycle in which the one before went straight into the generator. When the
 generator steps a last beat it loads the next burst in the same cycle, so the
 first beat of the next burst follows in the next cycle and a stream of short
 bursts looks to the buffer like one long burst.
@@ -85,6 +95,21 @@ cycle. This is what keeps narrow and FIXED bursts at full rate: four one-byte
 beats of one word become a single bank write. The merge works across bursts
 too, which is harmless because the later bytes win either way.
 
+WREADY comes from a flop as well (``wready_q``). A beat can be taken when a
+burst is in the generator and the beat has somewhere to go: it is refused, it
+merges, or the ring has a free entry, and a last beat also needs a place in
+the response queue. Instead of gating these conditions onto the port, we work
+them out for the state the write side will have after the edge
+(``wready_d``) and register the result. That needs the generator's next beat
+(``next_beat_o``), the ring and queue pointers after the edge, and the merge
+test against the entry that will then be the newest. The phase counter never
+stops, so the cycle after the plan is always the slot, and the merge test
+uses the plan strobe where the gate used the slot. The flop thus holds
+exactly what a gate on the current state would give, which the assertion
+``WReadyAhead`` checks in every simulation, and W keeps one beat per cycle
+without a skid register. The first beat of a burst can be taken at the edge
+after its AW handshake at the earliest.
+
 When the last beat of a write burst is taken, the burst joins an eight-place
 response queue with its ID, its error bit and the number of entries then in
 the ring. That number counts down by the entries written at each slot, and
@@ -100,17 +125,23 @@ the next slot, and its B follows a few cycles after the beat. The back-to-back
 part of ``unit-tcm`` had at most seven write bursts open at once.
 
 Plan. The plan looks at the two runs of waiting entries, each oldest first.
-One side has priority and takes its whole run. The other side takes its run up
-to the first entry that needs a bank the priority side uses, and priority
-swaps at every slot. The write run also stops at a bank it already uses, which
-happens when a narrow WRAP burst comes back to a word it has not written yet,
-or when a later burst writes the same banks. A run of at most eight
-consecutive beats of one burst never needs one bank at two rows, but beats of
-two bursts can, so the read run stops at a beat whose bank pair an earlier
-beat of the run uses at another row. That comparison is made on the bank pair
-alone, ignoring which half of the pair a narrow beat needs, which costs rate
-only for unusual address patterns. Several read beats may share one bank read,
-as the beats of a FIXED or narrow read burst do.
+One side has priority and takes its run, and priority swaps at every slot.
+The write run stops at a bank it already uses, which happens when a narrow
+WRAP burst comes back to a word it has not written yet, or when a later burst
+writes the same banks. A run of at most eight consecutive beats of one burst
+never needs one bank at two rows, but beats of two bursts can, so the read
+run stops at a beat whose bank pair an earlier beat of the run uses at
+another row. That comparison is made on the bank pair alone, ignoring which
+half of the pair a narrow beat needs, which costs rate only for unusual
+address patterns. Several read beats may share one bank read, as the beats of
+a FIXED or narrow read burst do.
+
+The other side takes its run up to the first entry that needs a bank of any
+waiting entry of the priority side. This includes the entries behind a stop
+of the priority run, which the priority side does not take in this slot, so
+the other side is held off more banks than the slot uses. That costs rate
+only in slots where the priority run stops early, and it keeps the mask a
+plain OR over the waiting entries.
 
 Rate
 ----
@@ -155,14 +186,21 @@ fifth beat, while the first plans catch only a few one-beat bursts.
 Reset
 -----
 
-The slave's control flops take the unit's internal reset. Its ready outputs
-are the AND of the internal reset and the slave's state, so no channel takes a
-transfer in reset and the first address handshake can happen in the first
-cycle after it. The bank enables of the slot are gated with reset too, because
-a simulation that starts in reset has no reset edge and the plan flops keep
-their random start values until the first clock. A reset drops every open
-burst, the one in ``next_q`` and those in the response queue included, and the
-master has to be reset with the unit.
+The internal reset reaches only the asynchronous clears of the slave's
+flops, and no gate. Every ready output is a flop that the reset clears.
+AWREADY and ARREADY set at the first edge after the reset ends, so the first
+AW and AR handshakes complete at the edge after that (edge 4 in the count of
+the specification's "Reset" section). WREADY sets at the edge of the first AW
+handshake at the earliest, which puts the first W beat at edge 5.
+
+The bank enables of the slot come straight from the plan flops, which the
+reset clears as well. A simulation that starts in reset without a reset edge
+leaves these flops random until the first clock edge, so ``unit-tcm`` makes a
+reset edge before its first clock and the top-level harness gives one clock
+edge in reset before anything else. A bank write that random flops make at
+such a first edge lands in memory whose contents are undefined after power-up
+anyway. A reset drops every open burst, the one in ``next_q`` and those in the
+response queue included, and the master has to be reset with the unit.
 
 Checks
 ------
@@ -171,7 +209,20 @@ The read and write sides carry assertions on every channel handshake: valid
 held until ready, payload stable while waiting, WLAST on the last beat, R only
 from a filled entry, B only once its entries are written. The plan asserts
 that a bank is read or written but not both, that no bank is needed at two
-rows, and that the banks are enabled only in phase 0.
+rows, and that the banks are enabled only in phase 0. ``NoReadyInReset`` and
+``NoBankInReset`` check the cycle after every edge at which the reset is
+asserted, which includes the cycle after the edge at which it ends.
+
+``BAfterItsEntries`` does not look at the countdown that drives BVALID.
+Simulation-only counters count ring entries in at the tail and out at the
+slot, the count in is recorded at each WLAST handshake, and a B may only be
+valid once the count out has reached the record of its burst. A copy of the
+RTL outside the tree, with a deliberate test bug that enters each burst into
+the response queue with one entry fewer ahead of it, made this assertion fire
+in ``unit-tcm`` during the first fill of the TCM.
+
+``make elab`` checks on the flattened shipped build that no AXI4 input of
+``nvp_top`` reaches an AXI4 output through gates alone.
 
 ``unit-tcm`` (``dv/unit/tcm``) drives the slave from its own AXI master and
 checks it against a byte-level memory model, with core traffic in another
@@ -183,8 +234,14 @@ pipelined part sends random bursts with the addresses running ahead of the
 data and responses, checks the handshake rules of the specification at every
 cycle, and reaches ten open bursts in each direction. The reset case hits a
 read and a write burst in the middle, with one more write and two more reads
-accepted behind them, and checks the address handshakes in the first cycle
-after that reset.
+accepted behind them, holds AW, W and AR through the reset and checks that
+nothing is taken at the first edge after it, that AW and AR are taken at the
+second and that W is taken at the third. INCR bursts that carry out of bit 31
+come both as directed cases (two 8-byte beats and four 4-byte beats at
+0xFFFFFFF8, sixteen 1-byte beats at 0xFFFFFFFA, 256 8-byte beats at
+0xFFFFFC00) and now and then among the random bursts, and a read of the
+bottom 1 KiB of the TCM afterwards shows that none of them wrote there. The
+handshake checks include the ready rules in cycles in which the valid is low.
 
 Timing
 ------
