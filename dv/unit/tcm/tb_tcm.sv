@@ -1197,9 +1197,9 @@ module tb_tcm;
   // Sequence
   initial begin
     for (int a = 0; a < TcmBytes; a++) known[a] = 1'b0;
-    // A reset edge before the first clock, as at power-up, where the flops
-    // clear without one
-    #1 rst_ni = 1'b0;
+    // The reset falls here from the 1 it starts with, so that the flops see a
+    // reset edge before the first clock, as they clear at power-up without one
+    rst_ni = 1'b0;
     idle_cycles(3);
     rst_ni = 1'b1;
     idle_cycles(1);
