@@ -54,10 +54,9 @@ The carry sets a flop (``carried_q``) that stays set to the end of the burst,
 because the wrapped address would otherwise point into the bottom of the TCM.
 An INCR burst of two 8-byte beats at 0xFFFFFFF8, for example, has its second
 beat at 0x0 after the carry, and that beat is refused like the first. A
-refused beat needs no bank. On the read side it still passes
-through the plan so that it returns in order, with zero data and SLVERR, and on
-the write side it is accepted and dropped, and only sets the error bit that
-BRESP reports.
+refused beat needs no bank. On the read side it still passes through the plan
+so that it returns in order, with zero data and SLVERR, and on the write side
+it is accepted and dropped, and only sets the error bit that BRESP reports.
 
 Beside the generator each side has one register (``next_q``) for an accepted
 burst that has not started. An address goes straight into the generator when
@@ -95,6 +94,20 @@ cycle. This is what keeps narrow and FIXED bursts at full rate: four one-byte
 beats of one word become a single bank write. The merge works across bursts
 too, which is harmless because the later bytes win either way.
 
+When the last beat of a write burst is taken, the burst joins an eight-place
+response queue with its ID, its error bit and the number of entries then in
+the ring. That number counts down by the entries written at each slot, and
+the burst's B is due when it reaches zero, since by then every entry that was
+ahead of the burst's end has been written. B comes from the head of the queue,
+so responses stay in order. A full queue holds back the last beat of the next
+burst, which bounds the open write bursts at ten (eight in the queue, one
+taking beats and one in ``next_q``).
+
+For example, with 1-beat writes at consecutive addresses and every ready
+high, a burst's beat is planned within four cycles of arriving and written in
+the next slot, and its B follows a few cycles after the beat. The back-to-back
+part of ``unit-tcm`` had at most seven write bursts open at once.
+
 WREADY comes from a flop as well (``wready_q``). A beat can be taken when a
 burst is in the generator and the beat has somewhere to go: it is refused, it
 merges, or the ring has a free entry, and a last beat also needs a place in
@@ -109,20 +122,6 @@ exactly what a gate on the current state would give, which the assertion
 ``WReadyAhead`` checks in every simulation, and W keeps one beat per cycle
 without a skid register. The first beat of a burst can be taken at the edge
 after its AW handshake at the earliest.
-
-When the last beat of a write burst is taken, the burst joins an eight-place
-response queue with its ID, its error bit and the number of entries then in
-the ring. That number counts down by the entries written at each slot, and
-the burst's B is due when it reaches zero, since by then every entry that was
-ahead of the burst's end has been written. B comes from the head of the queue,
-so responses stay in order. A full queue holds back the last beat of the next
-burst, which bounds the open write bursts at ten (eight in the queue, one
-taking beats and one in ``next_q``).
-
-For example, with 1-beat writes at consecutive addresses and every ready
-high, a burst's beat is planned within four cycles of arriving and written in
-the next slot, and its B follows a few cycles after the beat. The back-to-back
-part of ``unit-tcm`` had at most seven write bursts open at once.
 
 Plan. The plan looks at the two runs of waiting entries, each oldest first.
 One side has priority and takes its run, and priority swaps at every slot.
@@ -246,6 +245,7 @@ handshake checks include the ready rules in cycles in which the valid is low.
 Timing
 ------
 
-Most of the unit's cells are in ``nvp_tcm_axi``. Core read data leaves the
+``make synth UNIT=nvp_tcm`` gives 46,480 cells, 2,170 of them flops, beside
+the 32 macros. Most of the unit's cells are in ``nvp_tcm_axi``. Core read data leaves the
 unit late in the cycle, most of the delay being the macro's access time, so
 nvp_lsu has only part of the period for it.
