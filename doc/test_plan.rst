@@ -59,12 +59,13 @@ unit-cordic_small   One rotator at 12 bits: every angle for VCROT and VROTA and
                     every index of every size for VROTK, with random stalls
 unit-tcm            The AXI slave against a byte-level memory model: random
                     bursts, sizes, strobes and IDs, backpressure on every
-                    channel, WRAP and FIXED, refused beats and bursts, core
-                    traffic in the other phases, burst rates alone and back to
-                    back, pipelined bursts up to ten open per direction with
-                    the handshake rules checked every cycle, reset with
-                    accepted bursts waiting and a handshake in the first cycle
-                    after it
+                    channel, WRAP and FIXED, refused beats and bursts, INCR
+                    bursts that carry out of bit 31, core traffic in the other
+                    phases, burst rates alone and back to back, pipelined
+                    bursts up to ten open per direction with the handshake
+                    rules checked every cycle, valid high or low, and reset
+                    with accepted bursts waiting, AW and AR taken at the
+                    second edge after it and W at the third
 unit-count          Every counter and COUNT_CTRL through the APB registers
                     against a cycle model, saturation on a narrow copy
 fir                 The Q31 FIR end to end, bit-exact, with its utilization
