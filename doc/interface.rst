@@ -1141,16 +1141,15 @@ it.
   been generated, which runs up to eight beats ahead of R.
 - At most ten read bursts and ten write bursts are open at any time.
 - ``s_axi_wready_o`` is low in every cycle in which no write burst lacks
-  beats, so W beats offered ahead of their address wait. The first W beat of
-  a burst can be taken at the earliest at edge n + 1, where n is the edge of
-  its AW handshake, or at the edge after the one that takes the last beat of
-  the burst before, whichever is later. With AWVALID and WVALID raised
-  together and held, a one-beat write to an idle slave thus completes AW at
-  edge n and W at edge n + 1. WREADY can also be low while the write buffer
-  is full, and the last beat of a burst is held while eight earlier write
-  bursts wait for their B. The slave counts beats
-  from AWLEN and does not use WLAST. WLAST must be high on the last beat and
-  only there.
+  beats, so W beats offered ahead of their address wait. The first W beat of a
+  burst can be taken at the earliest at edge n + 1, where n is the edge of its
+  AW handshake, or at the edge after the one that takes the last beat of the
+  burst before, whichever is later. With AWVALID and WVALID raised together
+  and held, a one-beat write to an idle slave thus completes AW at edge n and
+  W at edge n + 1. WREADY can also be low while the write buffer is full, and
+  the last beat of a burst is held while eight earlier write bursts wait for
+  their B. The slave counts beats from AWLEN and does not use WLAST. WLAST
+  must be high on the last beat and only there.
 - R beats come in address order, burst after burst in the order of the AR
   handshakes and never interleaved, each beat with its burst's ID and RLAST on
   the last beat of each burst. Exactly one B comes for each write burst, in
