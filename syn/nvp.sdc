@@ -20,6 +20,10 @@ set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.01 [all_outputs]
 
+# PRDATA and PSLVERR follow the APB inputs in the same cycle, the only such
+# paths the specification allows. The input and output delays above already
+# leave them the middle of the period, so they need no exception.
+
 # At the top, rst_ni is asynchronous and reaches only the two-stage reset
 # synchronizer. A unit laid out alone gets the synchronized reset instead, so
 # there rst_ni is timed like any other input.
@@ -31,15 +35,11 @@ if {[llength [get_cells -quiet u_reset_sync]] > 0} {
   set_input_delay -min $io_min -clock clk [get_ports rst_ni]
 }
 
-# The synchronized reset reaches every flop's asynchronous clear through one
-# net that is not buffered until placement, so before placement we time data
-# pins only, and nothing through the synchronizer's output where the netlist
-# keeps that pin. Set NVP_TIME_RESET to 1 for layout, where the buffered reset
-# tree is timed as well.
+# The synchronized reset reaches only the flops' asynchronous clears, through
+# one net that is not buffered until placement, so before placement we time
+# data pins only. Set NVP_TIME_RESET to 1 for layout, where the buffered reset
+# tree is timed as well. No path goes through the reset into logic, which make
+# elab checks, so nothing else needs cutting.
 if {![info exists ::env(NVP_TIME_RESET)] || $::env(NVP_TIME_RESET) != 1} {
   set_false_path -to [all_registers -async_pins]
-  set reset_out [get_pins -quiet u_reset_sync/rst_no]
-  if {[llength $reset_out] > 0} {
-    set_false_path -through $reset_out
-  }
 }
