@@ -13,7 +13,7 @@ module tb_lsu;
   localparam int unsigned PhaseTimeout = 40_000;
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
 
   always #5 clk_i = ~clk_i;
 
@@ -1582,6 +1582,10 @@ module tb_lsu;
   int seed = 0;
 
   initial begin
+    // The reset falls at time 0 so that the flops clear before the first
+    // clock, as they do at power-up. Otherwise the AXI slot's bank enables
+    // start random and the first edge writes into the preloaded image.
+    rst_ni = 1'b0;
     if ($value$plusargs("seed=%d", seed)) m.rng_q = m.rng_q ^ (longint'(seed) << 17);
     $display("seed %0d", seed);
     foreach (m.last_store_seq[w]) m.last_store_seq[w] = -100;
