@@ -149,9 +149,15 @@ in the last full ``make test`` run on this tree.
      - A load that shares no word with an older indexed store, but lies inside the store's word range, waits until the store drains, and the specification did not say so
      - The specification states which loads wait, until when, and that younger groups wait behind them (see "Loads behind waiting stores")
      - None yet. The top-level case ``lsu_store_hold`` will check the hold of an overlapping load, of a load inside the range only, and the absence of a hold outside it
+   * - 4-3
+     - Low
+     - ``cmd_ready_o`` was the synchronized reset ANDed with "not full" and ``pready_o`` the reset ANDed with PSEL, so the reset net fed gates to the ports, and the first command and APB access completed at edge 3 of the count in the specification's "Reset" section, one edge early
+     - Both readies come from flops that the reset clears and that set at edge 3. A write counts only while PREADY is high. ``make elab`` fails when the synchronized reset reaches anything but asynchronous flop pins, or when an output follows an input in the same cycle beyond the table under "Port timing"
+     - ``unit-cmdq`` (a command, an APB read and two writes held through reset complete at edge 4 and not at edge 3, each write once); ``reset_first`` (the first command at edge 4); ``make elab``
 
 Rows R1 to R12 come from the first review, rows 2-1 to 2-5 from the second, and
 rows 3-1 to 3-6 from the review of the AXI4 slave that accepts addresses ahead
 of its data. Row 3-7 came up when the slave's ready outputs were moved to
 flops. Rows 4-1 and 4-2 record gaps found when the specification was read
-against nvp_lsu.
+against nvp_lsu, and row 4-3 came up when the reset was taken out of the
+command and APB readies.
