@@ -793,6 +793,19 @@ met a store within 64 cycles of its commit, and some AXI write landed on a
 both-write word within 64 cycles after a store to it committed, which is the
 store buffer's drain. The counts go to ``build/top/results.txt``.
 
+Port paths and reset net
+------------------------
+
+``make elab`` writes the flattened design as JSON, and ``syn/port_paths.py``
+follows every output bit back through gates bit by bit, stopping at flops,
+memory write ports and the SRAM macros. It fails when the inputs that an
+output follows in the same cycle differ from the table under "Port timing" in
+the interface specification, in either direction, and when the synchronized
+reset or ``rst_ni`` reaches anything but an asynchronous flop pin. It also
+fails on a cell type it does not know, so a new kind of cell cannot hide a
+path. On the tree before the AXI4 ready flops were merged it reported the
+AWREADY and ARREADY paths and the 19 gates fed by the reset, as it should.
+
 Formal
 ------
 
