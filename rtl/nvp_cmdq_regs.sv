@@ -1,8 +1,8 @@
 // APB register file and host interrupt
 //
 // Every access completes in its access phase, so pready only waits for the
-// first edge after reset. Writes to MODE, FLAGS and the checker registers are refused
-// while the unit runs, and any write with a strobe low is refused as well.
+// first edge after reset. Writes to MODE, FLAGS and the checker registers are
+// refused while the unit runs, and any write with a strobe low is refused too.
 // Control requests and MODE writes leave as one-cycle pulses from flops.
 `include "nvp_assert.svh"
 
