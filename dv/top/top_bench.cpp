@@ -185,8 +185,11 @@ void TopBench::reset(int cycles) {
 
 void TopBench::check_reset_window() {
   if (in_reset_window() && dut_->axi_active_o) fail("AXI ready or valid output high during reset");
-  if (!axi_driven_ && dut_->axi_active_o) {
-    fail("AXI ready or valid output high with the AXI inputs idle");
+  // AWREADY and ARREADY come from flops and may be high while their valid is
+  // low (interface specification, "Handshakes"), so only WREADY and the
+  // valids must stay low while the AXI inputs are idle.
+  if (!axi_driven_ && (dut_->s_axi_wready_o || dut_->s_axi_bvalid_o || dut_->s_axi_rvalid_o)) {
+    fail("AXI WREADY or valid output high with the AXI inputs idle");
   }
   if (irq_enable_ == 0 && dut_->irq_o) fail("irq_o high with IRQ_EN clear");
   if (!in_reset_window()) return;
