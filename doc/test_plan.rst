@@ -20,7 +20,7 @@ Test                What it covers
 unit-cmdq           Decode of every encoding, every rejection rule, a rejected
                     command keeping its place in a loop body, FIFO pointers with
                     squash, result slots with backpressure, the APB rules,
-                    reset in mid-traffic and the first cycle after it
+                    reset in mid-traffic and the first transfers after it
 unit-loop           Nested loops with coinciding ends, counts 0, 1 and 65,535,
                     a 64-entry body, loops back to back and the same kernel
                     twice, circular post-modify at both ends, squash during fill
@@ -60,12 +60,13 @@ unit-cordic_small   One rotator at 12 bits: every angle for VCROT and VROTA and
                     every index of every size for VROTK, with random stalls
 unit-tcm            The AXI slave against a byte-level memory model: random
                     bursts, sizes, strobes and IDs, backpressure on every
-                    channel, WRAP and FIXED, refused beats and bursts, core
-                    traffic in the other phases, burst rates alone and back to
-                    back, pipelined bursts up to ten open per direction with
-                    the handshake rules checked every cycle, reset with
-                    accepted bursts waiting and a handshake in the first cycle
-                    after it
+                    channel, WRAP and FIXED, refused beats and bursts, INCR
+                    bursts that carry out of bit 31, core traffic in the other
+                    phases, burst rates alone and back to back, pipelined
+                    bursts up to ten open per direction with the handshake
+                    rules checked every cycle, valid high or low, and reset
+                    with accepted bursts waiting, AW and AR taken at the
+                    second edge after it and W at the third
 unit-count          Every counter and COUNT_CTRL through the APB registers
                     against a cycle model, saturation on a narrow copy
 fir                 The Q31 FIR end to end, bit-exact, with its utilization
@@ -85,7 +86,8 @@ directed programs   Loops, counts, circular addressing, post-modify at commit,
 random_1 to _6      Random legal programs with command and result backpressure
 reset_mid,          Reset alone in mid-traffic, then the program again
 reset_mid_fir
-reset_first         A transfer on each port in the first cycle after reset
+reset_first         A transfer on each port at the first edge allowed after
+                    reset (edge 4)
 unit-trap           nvp_trap with the APB registers against a model of the trap
                     rules: cause priority, the interrupt rule, taken flags, the
                     saved operand, halt, abort and the drain after it, resume
@@ -933,6 +935,19 @@ unless some load met an AXI write to its word within 64 cycles, some AXI read
 met a store within 64 cycles of its commit, and some AXI write landed on a
 both-write word within 64 cycles after a store to it committed, which is the
 store buffer's drain. The counts go to ``build/top/results.txt``.
+
+Port paths and reset net
+------------------------
+
+``make elab`` writes the flattened design as JSON, and ``syn/port_paths.py``
+follows every output bit back through gates bit by bit, stopping at flops,
+memory write ports and the SRAM macros. It fails when the inputs that an
+output follows in the same cycle differ from the table under "Port timing" in
+the interface specification, in either direction, and when the synchronized
+reset or ``rst_ni`` reaches anything but an asynchronous flop pin. It also
+fails on a cell type it does not know, so a new kind of cell cannot hide a
+path. On the tree before the AXI4 ready flops were merged it reported the
+AWREADY and ARREADY paths and the 19 gates fed by the reset, as it should.
 
 Formal
 ------
