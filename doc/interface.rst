@@ -1469,8 +1469,8 @@ Concurrency
   with the strobed bytes of every AXI beat that landed after that store on
   top. An AXI read never returns an older core value of a word than an
   earlier AXI read of it did.
-- When two elements of one indexed store address the same word, the word ends
-  with one of the two elements, whole. Which one is not specified.
+- Two elements of one store that address the same word leave the higher
+  element in it, as stated under "Memory order".
 - An AXI read and an AXI write to the same address, both in progress, are
   ordered freely. The master orders them by waiting for the write response.
 - APB writes to MODE, FLAGS, PROTn and WATCHn are refused while running, so
