@@ -1501,8 +1501,9 @@ are low. Reset discards every queued command and result and returns all
 control state to its reset value. The contents of registers, accumulators,
 the loop buffer and the TCM are not reset.
 
-Every ready output comes from a flop that the internal reset clears and that
-sets at the first rising edge after the internal reset ends. Counting the
+Every ready output comes from a flop that the internal reset clears.
+``s_axi_wready_o`` waits for an AW handshake (see "AXI4 slave"), and the other
+readies set at the first rising edge after the internal reset ends. Counting the
 rising edges of ``clk_i`` from the first one at which the synchronizer sees
 ``rst_ni`` high, the internal reset ends at edge 2, ``cmd_ready_o``,
 ``pready_o``, ``s_axi_awready_o`` and ``s_axi_arready_o`` rise after edge 3,
