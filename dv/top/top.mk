@@ -10,7 +10,7 @@ TOP_TESTS := fir biquad \
   geta_ret lsu_modes mac_element_postmod loop_rejected_in_body kernel_twice \
   setvl_in_flight store_same_word \
   random_1 random_2 random_3 random_4 random_5 random_6 \
-  reset_mid reset_mid_fir reset_first \
+  reset_mid reset_mid_fir reset_first axi_reset_idle \
   fp_chain fp_modes_in_flight fp_element_operand fp_special_values fp_beside_mac fp_corners \
   fp_trap_overflow fp_trap_invalid \
   mixed_1 mixed_2 mixed_3 mixed_4 \
@@ -26,7 +26,7 @@ TOP_TESTS := fir biquad \
   trap_chained_reduction trap_chained_reduction_watch trap_chained_reduction_random \
   trap_chained_reduction_binary32 trap_chained_reduction_loops trap_chained_reduction_vmvs \
   trap_vmvs_interrupt trap_abort trap_abort_queues trap_reset \
-  axi_random_1 axi_random_2 axi_random_3 axi_rates axi_attributes axi_errors axi_reset \
+  axi_random_1 axi_random_2 axi_random_3 axi_rates axi_attributes axi_errors axi_reset axi_incr_carry \
   fir_axi biquad_axi biquad_eq biquad_eq_axi permute_zip_odd fir_double_buffer biquad_double_buffer \
   axi_core_words_1 axi_core_words_2 axi_core_words_3 loop_limits trap_levels
 
@@ -46,7 +46,7 @@ MODEL_UNITS_SRC := dv/model/nvp_model_fp.cpp dv/model/nvp_model_rot.cpp dv/model
   dv/programs/biquad.cpp dv/programs/biquad_eq.cpp dv/programs/fp_programs.cpp \
   dv/programs/programs_spectral.cpp dv/programs/random_vector.cpp
 
-TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/top/top_host.cpp dv/top/top_traps.cpp \
+TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/top/top_host.cpp dv/top/top_traps.cpp dv/top/top_reset.cpp \
   dv/top/top_axi.cpp dv/top/top_axi_cases.cpp dv/top/top_axi_words.cpp dv/top/top_flags.cpp \
   dv/top/top_biquad_eq.cpp dv/top/top_permute_zip.cpp dv/top/top_cover_cases.cpp \
   dv/model/nvp_model.cpp dv/model/nvp_model_trap.cpp dv/programs/programs.cpp \

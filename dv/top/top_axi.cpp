@@ -262,13 +262,13 @@ void Master::refill() {
   }
 }
 
-// Drivers, after the rising edge. Gaps stop while the unit is in reset, so that every valid
-// is held through it.
+// Drivers, after the rising edge. Gaps stop until the readies may rise, so that every valid
+// is held through the reset and its release.
 
 void Master::drive() {
   refill();
   Vtb_top& dut = bench_.dut();
-  const bool reset = bench_.in_reset_window();
+  const bool reset = bench_.readies_held();
   if (rate_ > 0.0) credit_ = std::min(credit_ + rate_, credit_cap_);
 
   if (!aw_valid_) {
@@ -393,14 +393,15 @@ void Master::check_outputs() {
   if (dut.s_axi_arready_o && open_reads >= kOpenBursts) {
     bench_.fail("AXI: arready with ten read bursts open");
   }
-  if (dut.s_axi_arvalid_i && !dut.s_axi_arready_o && open_reads <= 1) {
+  if (dut.s_axi_arvalid_i && !dut.s_axi_arready_o && open_reads <= 1 && !bench_.readies_held()) {
     bench_.fail("AXI: AR refused with " + std::to_string(open_reads) + " read bursts open");
   }
   if (dut.s_axi_awready_o && !dut.s_axi_awvalid_i) bench_.fail("AXI: awready without awvalid");
   if (dut.s_axi_awready_o && open_writes >= kOpenBursts) {
     bench_.fail("AXI: awready with ten write bursts open");
   }
-  if (dut.s_axi_awvalid_i && bool(dut.s_axi_awready_o) != (lacking_beats < 2)) {
+  if (dut.s_axi_awvalid_i && bool(dut.s_axi_awready_o) != (lacking_beats < 2) &&
+      !bench_.readies_held()) {
     bench_.fail("AXI: awready " + std::to_string(dut.s_axi_awready_o) + " with " +
                 std::to_string(lacking_beats) + " accepted write bursts lacking beats");
   }

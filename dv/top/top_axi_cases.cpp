@@ -391,8 +391,66 @@ bool errors(TopBench& bench, const Options& options) {
   return passed;
 }
 
-// Reset of the unit with a read and a write burst in progress. The master drops them and holds
-// a new AW, W and AR through the reset, which must be taken in the first cycle after it.
+// INCR bursts whose address carries out of 32 bits. Every beat from the carry on is refused,
+// and the bottom of the TCM, where a dropped carry would land, is read back unchanged.
+bool incr_carry(TopBench& bench, const Options& options) {
+  start(bench);
+  Master master(bench, bench.rng()());
+  master.set_channels(Channels{10, 10, 10, 20, 20});
+  if (!fill_tcm(bench, master)) return false;
+  std::mt19937 random(bench.rng()());
+
+  struct Shape {
+    uint32_t addr;
+    uint32_t len;
+    uint32_t size;
+  };
+  const Shape shapes[] = {
+      {0xFFFFFFF8, 3, 3},    // one beat before the carry
+      {0xFFFFFFF0, 15, 3},
+      {0xFFFFF808, 255, 3},  // the last beat carries
+      {0xFFFFFF00, 255, 3},  // 224 beats after the carry
+      {0xFFFFFFFD, 7, 2},    // unaligned, carries at the second beat
+      {0xFFFFFFFE, 9, 0},
+      {0xFFFFFFFA, 5, 1},
+      {0xFFFFFFFF, 15, 3},
+  };
+  uint64_t carried = 0;
+  for (const Shape& shape : shapes) {
+    for (bool write : {true, false}) {
+      Burst burst;
+      burst.write = write;
+      burst.id = random() % 16;
+      burst.addr = shape.addr;
+      burst.len = shape.len;
+      burst.size = shape.size;
+      if (write) axi::fill_data(random, burst, 0);
+      for (const axi::Beat& beat : axi::beats_of(burst)) {
+        if (beat.served) bench.fail("AXI: beat of " + axi::describe(burst) + " expected served");
+        carried += beat.addr < shape.addr;
+      }
+      master.add(burst);
+      if (!master.drain(kDrainLimit)) return false;
+    }
+  }
+
+  const uint64_t checked = master.stats().bytes_checked;
+  if (!master.read_back(0, axi::kPageBytes, kDrainLimit)) return false;
+  if (master.stats().bytes_checked - checked != axi::kPageBytes) {
+    bench.fail("AXI: read-back of the bottom page compared " +
+               std::to_string(master.stats().bytes_checked - checked) + " bytes");
+  }
+  master.compare_backdoor(0, axi::kTcmBytes);
+  note(bench, options,
+       options.test + ": " + std::to_string(std::size(shapes)) +
+           " INCR bursts across 2^32 written and read, " + std::to_string(carried) +
+           " beats after the carry; " + stats_text(master.stats()));
+  return bench.failures() == 0;
+}
+
+// Reset of the unit and the master together with a read and a write burst in progress. The
+// master holds a new AW, W and AR through the reset, and a command and an APB read are held
+// beside them.
 bool reset_mid_burst(TopBench& bench, const Options& options) {
   start(bench);
   Master master(bench, bench.rng()());
@@ -405,6 +463,7 @@ bool reset_mid_burst(TopBench& bench, const Options& options) {
   random_source(master, random, mix, 100000);
 
   int both = 0;
+  bool passed = true;
   for (int round = 0; round < kResets; round++) {
     for (uint32_t count = 100 + random() % 300; count > 0; count--) bench.tick();
 
@@ -419,14 +478,9 @@ bool reset_mid_burst(TopBench& bench, const Options& options) {
     master.abandon();
     master.add(axi::random_burst(random, true, mix));
     master.add(axi::random_burst(random, false, mix));
-    for (int count = 0; count < 3; count++) bench.tick();
-    bench.set_reset(false);
-    const uint64_t release = bench.cycle();
-    for (int count = 0; count < 8; count++) bench.tick();
-    bench.expect_equal("cycle of the first AW handshake after reset", release + 2,
-                       master.first_handshake('A', release));
-    bench.expect_equal("cycle of the first AR handshake after reset", release + 2,
-                       master.first_handshake('R', release));
+    ResetProbe probe;
+    probe.where = "reset " + std::to_string(round) + ", ";
+    passed = release_with_probe(bench, master, probe, 3) && passed;
     random_source(master, random, mix, 100000);
   }
 
@@ -436,11 +490,12 @@ bool reset_mid_burst(TopBench& bench, const Options& options) {
     bench.fail("only " + std::to_string(both) + " of the resets hit a read and a write burst both "
                "in mid-transfer");
   }
-  const bool passed = finish_traffic(bench, master);
+  passed = finish_traffic(bench, master) && passed;
   note(bench, options,
        options.test + ": " + std::to_string(kResets) + " resets in mid-traffic, " +
            std::to_string(both) + " of them with a read and a write burst both in mid-transfer, " +
-           "AW and AR taken in the first cycle after each; " + stats_text(master.stats()));
+           "first AW, AR, command and APB access at edge 4 and first W beat at edge 5 after each; " +
+           stats_text(master.stats()));
   return passed;
 }
 
@@ -596,6 +651,7 @@ void add_axi_cases(std::map<std::string, Case>& all) {
   all["axi_attributes"] = attributes;
   all["axi_errors"] = errors;
   all["axi_reset"] = reset_mid_burst;
+  all["axi_incr_carry"] = incr_carry;
   all["fir_axi"] = [](TopBench& bench, const Options& options) {
     return kernel_under_axi(bench, options, nvp::fir_q31(nvp::fir_data(options.seed)), 0.90);
   };

@@ -3,8 +3,11 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <iterator>
+#include <type_traits>
 
 #include "Vtb_top.h"
+#include "Vtb_top__Syms.h"
 #include "verilated.h"
 #include "verilated_syms.h"
 
@@ -44,6 +47,7 @@ constexpr int kVrfBankWords = 64;
 constexpr uint32_t kMacMultiplyForms = 6;
 
 constexpr uint64_t kCommitTimeout = 20000;
+constexpr int kEdgeCount = 16;
 constexpr int kFailureLimit = 20;
 constexpr uint32_t kTagMask = (1u << 5) - 1;
 
@@ -82,6 +86,43 @@ uint64_t commit_through_binary32(nvp::Model& model) {
   return commits;
 }
 
+uint64_t read_port(const void* data, int bytes) {
+  switch (bytes) {
+    case 1: return *static_cast<const uint8_t*>(data);
+    case 2: return *static_cast<const uint16_t*>(data);
+    case 4: return *static_cast<const uint32_t*>(data);
+    default: return *static_cast<const uint64_t*>(data);
+  }
+}
+
+void write_port(void* data, int bytes, uint64_t value) {
+  switch (bytes) {
+    case 1: *static_cast<uint8_t*>(data) = static_cast<uint8_t>(value); break;
+    case 2: *static_cast<uint16_t*>(data) = static_cast<uint16_t>(value); break;
+    case 4: *static_cast<uint32_t*>(data) = static_cast<uint32_t>(value); break;
+    default: *static_cast<uint64_t*>(data) = value; break;
+  }
+}
+
+// Coverage counters of the flattened design. The flop checker puts them back after its
+// evaluations, so that logic run only under flipped inputs is not counted as covered.
+template <typename T, typename = void>
+struct HasCounters : std::false_type {};
+template <typename T>
+struct HasCounters<T, std::void_t<decltype(std::declval<T&>().__Vcoverage)>> : std::true_type {};
+
+template <typename T>
+void save_counters(T& scope, std::vector<uint32_t>& copy) {
+  if constexpr (HasCounters<T>::value) {
+    copy.assign(std::begin(scope.__Vcoverage), std::end(scope.__Vcoverage));
+  }
+}
+
+template <typename T>
+void restore_counters(T& scope, const std::vector<uint32_t>& copy) {
+  if constexpr (HasCounters<T>::value) std::copy(copy.begin(), copy.end(), scope.__Vcoverage);
+}
+
 }  // namespace
 
 TopBench::TopBench(VerilatedContext* context, const std::string& test, uint32_t seed)
@@ -101,6 +142,29 @@ TopBench::TopBench(VerilatedContext* context, const std::string& test, uint32_t 
   dut_->s_axi_arvalid_i = 0;
   dut_->s_axi_rready_i = 0;
   dut_->eval();
+
+  // Synchronous inputs with their widths. The Verilated model needs the bits above a port's
+  // width clear, so a flip stays inside them.
+#define NVP_PORT(name, width) Port{#name, &dut_->name, int(sizeof dut_->name), ~uint64_t{0} >> (64 - (width))}
+  inputs_ = {NVP_PORT(cmd_valid_i, 1),      NVP_PORT(cmd_instr_i, 64),   NVP_PORT(cmd_scalar0_i, 32),
+             NVP_PORT(cmd_scalar1_i, 32),   NVP_PORT(res_ready_i, 1),    NVP_PORT(psel_i, 1),
+             NVP_PORT(penable_i, 1),        NVP_PORT(pwrite_i, 1),       NVP_PORT(paddr_i, 12),
+             NVP_PORT(pwdata_i, 32),        NVP_PORT(pstrb_i, 4),        NVP_PORT(s_axi_awid_i, 4),
+             NVP_PORT(s_axi_awaddr_i, 32),  NVP_PORT(s_axi_awlen_i, 8),  NVP_PORT(s_axi_awsize_i, 3),
+             NVP_PORT(s_axi_awburst_i, 2),  NVP_PORT(s_axi_awlock_i, 1), NVP_PORT(s_axi_awcache_i, 4),
+             NVP_PORT(s_axi_awprot_i, 3),   NVP_PORT(s_axi_awqos_i, 4),  NVP_PORT(s_axi_awvalid_i, 1),
+             NVP_PORT(s_axi_wdata_i, 64),   NVP_PORT(s_axi_wstrb_i, 8),  NVP_PORT(s_axi_wlast_i, 1),
+             NVP_PORT(s_axi_wvalid_i, 1),   NVP_PORT(s_axi_bready_i, 1), NVP_PORT(s_axi_arid_i, 4),
+             NVP_PORT(s_axi_araddr_i, 32),  NVP_PORT(s_axi_arlen_i, 8),  NVP_PORT(s_axi_arsize_i, 3),
+             NVP_PORT(s_axi_arburst_i, 2),  NVP_PORT(s_axi_arlock_i, 1), NVP_PORT(s_axi_arcache_i, 4),
+             NVP_PORT(s_axi_arprot_i, 3),   NVP_PORT(s_axi_arqos_i, 4),  NVP_PORT(s_axi_arvalid_i, 1),
+             NVP_PORT(s_axi_rready_i, 1),   NVP_PORT(irq_req_i, 1)};
+
+  // Outputs that the specification puts on flops
+  flop_outputs_ = {NVP_PORT(cmd_ready_o, 1), NVP_PORT(pready_o, 1), NVP_PORT(s_axi_awready_o, 1),
+                   NVP_PORT(s_axi_wready_o, 1), NVP_PORT(s_axi_arready_o, 1)};
+#undef NVP_PORT
+  flip_rng_.seed(seed ^ 0x5A5A5A5Au);
 
   // A synchronizer that starts at 0 gives the units no reset edge, so their
   // random flops would hold until a clock edge. One edge in reset here stands
@@ -133,6 +197,7 @@ void TopBench::expect_equal(const std::string& what, uint64_t expected, uint64_t
 void TopBench::tick() {
   dut_->clk_i = 0;
   dut_->eval();
+  check_flop_outputs();
   sample();
   for (PortAgent* agent : agents_) agent->sample();
 
@@ -141,7 +206,7 @@ void TopBench::tick() {
   dut_->eval();
   context_->timeInc(1);
   cycle_++;
-  if (!reset_asserted_ && edges_since_release_ < 2) edges_since_release_++;
+  if (!reset_asserted_ && edges_since_release_ < kEdgeCount) edges_since_release_++;
 
   drive();
   for (PortAgent* agent : agents_) agent->drive();
@@ -156,6 +221,9 @@ void TopBench::detach(PortAgent* agent) {
 void TopBench::set_reset(bool asserted) {
   reset_asserted_ = asserted;
   edges_since_release_ = 0;
+  release_cycle_ = cycle_;
+  first_command_cycle_ = 0;
+  first_apb_cycle_ = 0;
   dut_->rst_ni = asserted ? 0 : 1;
   dut_->eval();
 
@@ -189,6 +257,15 @@ void TopBench::check_reset_window() {
     fail("AXI ready or valid output high with the AXI inputs idle");
   }
   if (irq_enable_ == 0 && dut_->irq_o) fail("irq_o high with IRQ_EN clear");
+  if (!in_reset_window() && readies_held()) {
+    const std::string edge = " at edge " + std::to_string(edges_since_release_ + 1) +
+                             ", before the readies may rise";
+    if (dut_->cmd_ready_o) fail("cmd_ready_o high" + edge);
+    if (dut_->pready_o) fail("pready_o high" + edge);
+    if (dut_->s_axi_awready_o) fail("s_axi_awready_o high" + edge);
+    if (dut_->s_axi_wready_o) fail("s_axi_wready_o high" + edge);
+    if (dut_->s_axi_arready_o) fail("s_axi_arready_o high" + edge);
+  }
   if (!in_reset_window()) return;
 
   if (dut_->cmd_ready_o) fail("cmd_ready_o high during reset");
@@ -198,19 +275,94 @@ void TopBench::check_reset_window() {
   if (dut_->commit_valid_o) fail("commit during reset");
 }
 
+// Every flop output must hold while the inputs of its own cycle change. The inputs are flipped
+// all at once and then a random half of them, and put back before the clock edge.
+void TopBench::check_flop_outputs() {
+  flop_checks_++;
+  uint64_t outputs[8];
+  uint64_t inputs[64];
+  for (size_t n = 0; n < flop_outputs_.size(); n++) {
+    outputs[n] = read_port(flop_outputs_[n].data, flop_outputs_[n].bytes);
+  }
+  for (size_t n = 0; n < inputs_.size(); n++) inputs[n] = read_port(inputs_[n].data, inputs_[n].bytes);
+
+#if VM_COVERAGE
+  static std::vector<uint32_t> symbol_counters;
+  static std::vector<uint32_t> root_counters;
+  save_counters(*dut_->rootp->vlSymsp, symbol_counters);
+  save_counters(*dut_->rootp, root_counters);
+#endif
+
+  auto restore = [&]() {
+    for (size_t n = 0; n < inputs_.size(); n++) write_port(inputs_[n].data, inputs_[n].bytes, inputs[n]);
+  };
+  auto changed = [&]() {
+    std::string names;
+    for (size_t n = 0; n < flop_outputs_.size(); n++) {
+      if (read_port(flop_outputs_[n].data, flop_outputs_[n].bytes) != outputs[n]) {
+        names += std::string(names.empty() ? "" : ", ") + flop_outputs_[n].name;
+      }
+    }
+    return names;
+  };
+
+  for (int pass = 0; pass < 2; pass++) {
+    const uint64_t chosen = pass == 0 ? ~uint64_t{0} : (uint64_t{flip_rng_()} << 32 | flip_rng_());
+    for (size_t n = 0; n < inputs_.size(); n++) {
+      if ((chosen >> n) & 1) {
+        write_port(inputs_[n].data, inputs_[n].bytes, inputs[n] ^ inputs_[n].mask);
+      }
+    }
+    dut_->eval();
+    const std::string moved = changed();
+    restore();
+    if (moved.empty()) continue;
+
+    // Name the inputs that move an output on their own, for the failure report
+    std::string culprits;
+    for (size_t n = 0; n < inputs_.size(); n++) {
+      write_port(inputs_[n].data, inputs_[n].bytes, inputs[n] ^ inputs_[n].mask);
+      dut_->eval();
+      if (!changed().empty()) culprits += std::string(culprits.empty() ? "" : ", ") + inputs_[n].name;
+      restore();
+    }
+    fail(moved + " changed with the inputs of the same cycle (" +
+         (pass == 0 ? "all inputs inverted" : "a random half of the inputs inverted") +
+         "), alone by " + (culprits.empty() ? "no single input" : culprits));
+    break;
+  }
+
+  dut_->eval();
+  if (!changed().empty()) fail("outputs did not return after the inputs were put back");
+#if VM_COVERAGE
+  restore_counters(*dut_->rootp->vlSymsp, symbol_counters);
+  restore_counters(*dut_->rootp, root_counters);
+#endif
+}
+
 // Monitors, sampled before the rising edge
 
 void TopBench::sample() {
   check_reset_window();
+
+  // First transfers after the release, seen inside the reset window too
+  if (!reset_asserted_) {
+    if (!first_command_cycle_ && dut_->cmd_valid_i && dut_->cmd_ready_o) {
+      first_command_cycle_ = cycle_;
+    }
+    if (!first_apb_cycle_ && dut_->psel_i && dut_->penable_i && dut_->pready_o) {
+      first_apb_cycle_ = cycle_;
+    }
+  }
   if (in_reset_window()) return;
 
-  // APB
+  // APB. An access phase offered before the readies rise waits for them.
   if (apb_state_ == ApbState::kAccess && !apb_done_) {
     if (dut_->pready_o) {
       apb_done_ = true;
       apb_rdata_ = dut_->prdata_o;
       apb_error_ = dut_->pslverr_o;
-    } else {
+    } else if (!readies_held()) {
       fail("APB wait state in the access phase");
     }
   }
@@ -493,10 +645,11 @@ void TopBench::fill_memory(const nvp::Program& program, nvp::Model& scratch) {
 
   // Every word gets a seeded value, so the whole image can be compared later
   for (uint32_t word = 0; word < nvp::kTcmWords; word++) {
-    const uint32_t value = rng_();
+    const bool keep = keep_tcm_ && backdoor;
+    const uint32_t value = keep ? tcm_read(word) : rng_();
     model_->set_tcm(word, value);
     scratch.set_tcm(word, value);
-    if (backdoor) tcm_write(word, value);
+    if (backdoor && !keep) tcm_write(word, value);
   }
   for (int reg = 0; reg < nvp::kRegs; reg++) {
     for (int elem = 0; elem < nvp::kElems; elem++) {
@@ -769,6 +922,7 @@ void TopBench::check_images() {
   int mismatches = 0;
 
   for (uint32_t word = 0; word < nvp::kTcmWords; word++) {
+    if (word >= skip_low_ / 4 && word < skip_high_ / 4) continue;
     const uint32_t expected = model_->tcm(word);
     const uint32_t actual = tcm_read(word);
     if (expected != actual && ++mismatches <= 8) {

@@ -77,11 +77,30 @@ class TopBench {
   uint64_t cycle() const { return cycle_; }
   std::mt19937& rng() { return rng_; }
 
-  // Clock and reset
+  // Clock and reset. Edges are counted from the first rising edge at which the synchronizer
+  // sees rst_ni high: the internal reset ends at edge 2 and the readies rise after edge 3.
+  static constexpr int kResetEndEdge = 2;
+  static constexpr int kReadyEdge = 3;
   void tick();
   void set_reset(bool asserted);
   void reset(int cycles);
-  bool in_reset_window() const { return reset_asserted_ || edges_since_release_ < 2; }
+  bool in_reset_window() const { return reset_asserted_ || edges_since_release_ < kResetEndEdge; }
+  bool readies_held() const { return reset_asserted_ || edges_since_release_ < kReadyEdge; }
+  uint64_t release_cycle() const { return release_cycle_; }
+  // Edge after the last release at which a transfer sampled in this cycle completes
+  int edge_of(uint64_t cycle) const { return static_cast<int>(cycle + 1 - release_cycle_); }
+  // Cycles of the first command transfer and APB access phase since the last release, 0 for none
+  uint64_t first_command_cycle() const { return first_command_cycle_; }
+  uint64_t first_apb_cycle() const { return first_apb_cycle_; }
+
+  // Image check of the TCM without [low, high), for words that an AXI master checks itself
+  void skip_tcm_check(uint32_t low, uint32_t high) {
+    skip_low_ = low;
+    skip_high_ = high;
+  }
+  // load() takes the TCM as it stands instead of seeding it
+  void keep_tcm(bool keep) { keep_tcm_ = keep; }
+  uint64_t flop_checks() const { return flop_checks_; }
 
   // Port models beside the command, result and APB drivers
   void attach(PortAgent* agent) { agents_.push_back(agent); }
@@ -152,6 +171,7 @@ class TopBench {
 
   void sample();
   void drive();
+  void check_flop_outputs();
   void check_reset_window();
   void check_commit_state();
   void fill_memory(const nvp::Program& program, nvp::Model& scratch);
@@ -186,6 +206,26 @@ class TopBench {
   bool reset_asserted_ = true;
   uint32_t irq_enable_ = 0;
   int edges_since_release_ = 0;
+  uint64_t release_cycle_ = 0;
+  uint64_t first_command_cycle_ = 0;
+  uint64_t first_apb_cycle_ = 0;
+
+  // same-cycle input flips of the flop checker, on their own generator so that traffic keeps
+  // its seeds
+  struct Port {
+    const char* name;
+    void* data;
+    int bytes;
+    uint64_t mask;
+  };
+  std::vector<Port> inputs_;
+  std::vector<Port> flop_outputs_;
+  std::mt19937 flip_rng_;
+  uint64_t flop_checks_ = 0;
+
+  uint32_t skip_low_ = 0;
+  uint32_t skip_high_ = 0;
+  bool keep_tcm_ = false;
 
   // APB
   ApbState apb_state_ = ApbState::kIdle;

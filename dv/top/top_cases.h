@@ -19,6 +19,7 @@ struct Options {
 using Case = std::function<bool(TopBench&, const Options&)>;
 
 constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kIdValue = 0x4E561008;
 constexpr uint32_t kRegIrqEn = 0x014;
 constexpr uint32_t kModeReset = 64 | (2u << 7) | (1u << 9);
 constexpr uint64_t kCycleBound = 3'000'000;
@@ -43,3 +44,22 @@ bool kernel_under_axi_writes(TopBench& bench, const Options& options, const nvp:
 void add_biquad_eq_cases(std::map<std::string, Case>& all);
 void add_permute_zip_cases(std::map<std::string, Case>& all);
 void add_cover_cases(std::map<std::string, Case>& all);
+void add_reset_cases(std::map<std::string, Case>& all);
+
+namespace axi {
+class Master;
+}
+
+// The APB read held through a release, and a prefix for its failure messages
+struct ResetProbe {
+  uint32_t apb_addr = kRegId;
+  uint32_t apb_expected = kIdValue;
+  std::string where;
+};
+
+// Called with the reset asserted. A command, an APB read and an AW, W and AR are offered from
+// the reset on, the reset is released after cycles more cycles, the edge of each port's first
+// transfer is checked, and the probe program runs to its end.
+bool release_with_probe(TopBench& bench, axi::Master& master, const ResetProbe& probe, int cycles);
+// The same with an AXI master of its own, after a reset during a trap case
+bool release_after_trap(TopBench& bench, const ResetProbe& probe);

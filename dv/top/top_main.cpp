@@ -49,7 +49,6 @@ namespace {
 
 constexpr uint32_t kRegFlags = 0x010;
 constexpr uint32_t kRegMode = 0x020;
-constexpr uint32_t kIdValue = 0x4E561008;
 
 constexpr int kRandomItems = 300;
 constexpr uint32_t kRandomSeeds = 6;
@@ -111,74 +110,6 @@ bool polar(TopBench& bench, const Options& options) {
   return passed;
 }
 
-// Reset alone in mid-traffic, with a command and an APB read held through it,
-// then the same program from the start
-bool reset_mid(TopBench& bench, const nvp::Program& program, const Traffic& traffic,
-               uint64_t reset_commit) {
-  start(bench);
-  bench.load(program, traffic);
-  if (!bench.run_to_commit(reset_commit)) return false;
-  for (uint32_t count = bench.rng()() % 16; count > 0; count--) bench.tick();
-
-  bench.set_reset(true);
-  bench.apb_start(false, kRegId, 0, 0);
-  for (int count = 0; count < 3; count++) bench.tick();
-  bench.set_reset(false);
-  bench.apb_abort();
-  bench.drop_traffic();
-  bench.tick();
-  bench.tick();
-
-  bench.check_reset_state();
-  bench.load(program, traffic);
-  return bench.run(kCycleBound);
-}
-
-// Transfers on the command, APB and result ports in the first cycle after reset
-bool reset_first(TopBench& bench, const Options&) {
-  nvp::Program traffic_program;
-  traffic_program.name = "reset_first_traffic";
-  for (uint32_t n = 0; n < nvp::kResultSlots; n++) {
-    traffic_program.commands.push_back(nvp::ret(0xA0000000 | n));
-  }
-  for (uint32_t n = 0; n < 150; n++) {
-    traffic_program.commands.push_back(nvp::seta(n % nvp::kAregs, 0x40 * n));
-    traffic_program.commands.push_back(nvp::adda(n % nvp::kAregs, 4));
-  }
-
-  nvp::Program program;
-  program.name = "reset_first";
-  program.commands = {nvp::ret(0xC0DE0001), nvp::geta(0), nvp::ret(0xC0DE0002)};
-
-  // Results stay queued while commands keep flowing, then reset hits
-  start(bench);
-  bench.load(traffic_program, Traffic{0, 100});
-  for (int count = 0; count < 120; count++) bench.tick();
-  if (!bench.dut().res_valid_o) bench.fail("no result waiting before the reset");
-
-  bench.set_reset(true);
-  bench.load(program, Traffic{0, 0});
-  for (int count = 0; count < 3; count++) bench.tick();
-  bench.set_reset(false);
-  const uint64_t release = bench.cycle();
-  bench.tick();
-  bench.tick();
-
-  bench.apb_start(false, kRegId, 0, 0);
-  bench.tick();
-  bench.expect_equal("cycle of the first command transfer after reset", release + 2,
-                     bench.last_accept_cycle());
-  for (int count = 0; count < 8 && bench.apb_busy(); count++) bench.tick();
-  if (bench.apb_busy()) {
-    bench.fail("APB read of ID in the first cycle after reset did not complete");
-    bench.apb_abort();
-  } else {
-    bench.expect_equal("ID read in the first cycle after reset", kIdValue, bench.apb_rdata());
-    bench.expect_equal("PSLVERR of that read", 0, bench.apb_error());
-  }
-  return bench.run(kCycleBound);
-}
-
 // Commands from a text file, one "instr scalar0 scalar1" in hex per line
 bool program_file(TopBench& bench, const Options& options) {
   nvp::Program program;
@@ -207,14 +138,7 @@ std::map<std::string, Case> cases() {
   add_permute_zip_cases(all);
   add_cover_cases(all);
   all["file"] = program_file;
-  all["reset_mid"] = [](TopBench& bench, const Options& options) {
-    const nvp::Program program = nvp::random_program(options.seed + 100, kRandomItems);
-    return reset_mid(bench, program, Traffic{20, 30}, 400);
-  };
-  all["reset_mid_fir"] = [](TopBench& bench, const Options& options) {
-    return reset_mid(bench, nvp::fir_q31(nvp::fir_data(options.seed)), Traffic{10, 20}, 20000);
-  };
-  all["reset_first"] = reset_first;
+  add_reset_cases(all);
   for (uint32_t seed = 1; seed <= kFftSeeds; seed++) {
     all["fft_1024_" + std::to_string(seed)] = [seed](TopBench& bench, const Options& options) {
       return fft(bench, nvp::fft_data(10, seed), options);

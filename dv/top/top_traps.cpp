@@ -1187,30 +1187,22 @@ bool trap_abort_queues(TopBench& bench, const Options& options) {
   return passed && bench.failures() == 0;
 }
 
-// Reset while an interrupt entry runs and right after a RESUME, then an APB access in the first
-// cycle after reset and the whole program again
+// Reset while an interrupt entry runs and right after a RESUME, a read of TRAP_CAUSE and a
+// transfer on every other port held through the release, and the whole program again
 bool trap_reset(TopBench& bench, const Options& options) {
   Program program = review_2_2();
   HostPlan plan;
   int in_entry = 0;
 
   auto after_reset = [&bench, &program, &plan]() {
-    bench.drop_traffic();
-    bench.set_reset(false);
-    bench.tick();
-    bench.tick();
-    bench.apb_start(false, kRegTrapCause, 0, 0);
-    bench.tick();
-    for (int count = 0; count < 4 && bench.apb_busy(); count++) bench.tick();
-    if (bench.apb_busy()) {
-      bench.fail("APB read in the first cycle after reset did not complete");
-      bench.apb_abort();
-    } else {
-      bench.expect_equal("TRAP_CAUSE read in the first cycle after reset", 0, bench.apb_rdata());
-    }
+    ResetProbe probe;
+    probe.apb_addr = kRegTrapCause;
+    probe.apb_expected = 0;
+    probe.where = "after a reset in a trap, ";
+    bool passed = release_after_trap(bench, probe);
     bench.check_reset_state();
     bench.load(program, Traffic{}, false, plan);
-    return bench.run(kCycleBound);
+    return bench.run(kCycleBound) && passed;
   };
 
   bool passed = true;
