@@ -81,9 +81,11 @@ directed programs   Loops, counts, circular addressing, post-modify at commit,
                     rounding, chaining, rejected commands, results, SETVL in
                     flight, stores to one word
 random_1 to _6      Random legal programs with command and result backpressure
-reset_mid,          Reset alone in mid-traffic, then the program again
-reset_mid_fir
-reset_first         A transfer on each port in the first cycle after reset
+reset_mid,          Reset alone in mid-traffic with the AXI port idle, the first
+reset_mid_fir       transfer of every port after it (see "Reset"), then the
+                    program again
+reset_first         Reset with results queued and commands still flowing, and
+                    the first transfer of every port after it
 unit-trap           nvp_trap with the APB registers against a model of the trap
                     rules: cause priority, the interrupt rule, taken flags, the
                     saved operand, halt, abort and the drain after it, resume
@@ -126,13 +128,65 @@ mixed_1 to _4       Random programs that mix Q15, Q31 and binary32 with loads,
 The directed programs are the cases from ``loops_two_levels`` to
 ``store_same_word`` in TOP_TESTS of ``dv/top/top.mk``.
 
-Every top-level run also checks that each commit's tag is the next in age
+Every top-level run also checks the ready outputs on every cycle (see
+"Ready outputs from flops" below) and that each commit's tag is the next in age
 order after the previous one (the check restarts after a trap, an abort or a
 reset), every IRQ_STATUS bit with its ``irq_o`` and its write-one-to-clear at
 the end, and the result-slot rule exactly. A program that breaks the rule
 fails at load with the first command a rule-keeping host could never send.
 Loop bodies in the directed and random programs are sized so that they keep
 it.
+
+Reset
+~~~~~
+
+After a release the harness counts rising edges as the specification does,
+from the first one at which the synchronizer sees ``rst_ni`` high. In every
+case the readies must be low at edges 1 to 3, and every valid and ready
+output at edges 1 and 2. An APB access phase that waits for edge 4 is not
+counted as a wait state.
+
+Each reset case holds a transfer on every port from inside the reset on: a
+three-command program (two RETs around a GETA), an APB read, and one write
+and one read burst of four beats, with every valid held high. The first
+command transfer, the first APB access phase and the first AW and AR
+handshakes must complete at edge 4 and the first W beat at edge 5, because
+W waits for its own AW. Since every valid is already high, none of these
+can come one edge early without failing. The program then runs to its end
+against the model and the AXI master checks its bursts and its region of
+the TCM, which the reset leaves as it was.
+
+=================== ============================================================
+Case                Reset
+=================== ============================================================
+reset_first         Results queued and commands flowing, AXI idle
+reset_mid,          A random program or the FIR in mid-run, AXI idle
+reset_mid_fir
+trap_reset          Inside an interrupt entry and after a RESUME, with
+                    TRAP_CAUSE as the held APB read
+axi_reset           Ten resets of the unit and the master together in
+                    mid-burst
+axi_reset_idle      Six resets of the unit alone at an idle AXI port
+=================== ============================================================
+
+Ready outputs from flops
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification puts ``cmd_ready_o``, ``pready_o``, ``s_axi_awready_o``,
+``s_axi_arready_o`` and ``s_axi_wready_o`` on flops. In every cycle of every
+case, once the inputs are driven and evaluated, the harness reads these five
+outputs, inverts every synchronous input and evaluates again, then inverts a
+random half of them (a generator of its own, so that the traffic of each case
+keeps its seed), and puts them back before the clock edge. A ready that moves
+fails the case, which then names the inputs that move it on their own.
+``pprot_i`` is tied to 0 inside ``tb_top`` and is not flipped. In a coverage
+build the line and branch counters of the top scope are restored after the
+flips, so that logic reached only under flipped inputs is not counted. The
+counters of the MAC lane instances and of the packages are not restored.
+
+The specification does not say whether the other outputs may follow the
+inputs of their cycle: ``res_valid_o``, ``res_data_o``, ``prdata_o``,
+``pslverr_o``, ``irq_o`` and the B and R channels. They are not checked.
 
 Sticky flags
 ~~~~~~~~~~~~
@@ -520,10 +574,10 @@ trap_abort_queues       ABORT at 16 cycles of a program in which a slow strided
                         has issued groups of v7. The program after the abort
                         takes the same window slots and reads and writes v7
 trap_reset              Reset one to twelve cycles after an interrupt request
-                        and one to eight cycles after a RESUME write, an APB
-                        read of TRAP_CAUSE in the first cycle after reset, the
-                        reset values of the trap record, and the program again
-                        to the end
+                        and one to eight cycles after a RESUME write, the
+                        first transfer of every port after it with TRAP_CAUSE
+                        as the APB read (see "Reset"), the reset values of the
+                        trap record, and the program again to the end
 ======================= ========================================================
 
 Each case prints its trap points by cause into ``build/top/results.txt``, and
@@ -615,15 +669,17 @@ checks every R beat and B against them. ID, RLAST on the last beat only, the
 response (OKAY or SLVERR, never EXOKAY), the bytes of the beat's lanes and
 RDATA 0 on a refused beat are all compared.
 
-Every cycle the master also checks the handshake rules. ARREADY and AWREADY
-may rise only with their valid and never while ten bursts of their direction
-are open. AWREADY must be high exactly when AWVALID is and fewer than two
-accepted write bursts lack beats, and ARREADY must be high whenever ARVALID is
-and at most one read burst is open. The master offers the next address as soon
-as the one before is taken. WREADY may rise only while an accepted write burst
-still has beats to take, B only after the last W beat of its burst, and a
-waiting R or B must hold its payload. A W beat taken in the same cycle as its
-AW handshake is let through.
+Every cycle the master also checks the handshake rules, with the bursts
+counted after the handshakes of the edge that begins the cycle. The readies
+come from flops and do not wait for their valids. AWREADY must be high
+exactly while fewer than two accepted write bursts lack beats, and ARREADY
+whenever at most one read burst is open. Neither may be high while ten
+bursts of its direction are open. WREADY may be high only while an accepted
+write burst lacks beats, so a W beat is never taken in the cycle of its own
+AW handshake. B may come only after the last W beat of its burst, and a
+waiting R or B must hold its payload. The master offers the next address as
+soon as the one before is taken. Without a master the harness expects
+AWREADY and ARREADY high and the other AXI outputs low.
 
 A read byte that an unfinished write can change may hold its old value or any
 value the write puts there, because the specification leaves the order of a
@@ -667,13 +723,26 @@ axi_errors            Eighteen shapes written and then read: INCR above 0x20000
                       type 3, WRAP of 1, 3 and 32 beats and off its size, and two
                       exclusive bursts. Then random traffic with a quarter of the
                       bursts refused in one of these ways
-axi_reset             Ten resets during random traffic, most of them with a read
-                      and a write burst both past their first beat. The master
-                      drops them and holds a new AW, W and AR through the reset.
-                      No AXI ready or valid may rise until the internal reset
-                      ends, and the AW and AR handshakes must come in the first
-                      cycle after it. The bytes of an abandoned write are not
-                      compared afterwards
+axi_reset             Ten resets of the unit and the master together during
+                      random traffic, most of them with a read and a write burst
+                      both past their first beat. The master drops them and
+                      holds a new AW, W and AR through the reset, beside a
+                      command and an APB read. Each first transfer must come at
+                      the edge given under "Reset" above. The bytes of an
+                      abandoned write are not compared afterwards
+axi_reset_idle        Six rounds of random traffic, each drained until no burst
+                      is open and no valid is high, then a reset of the unit
+                      alone zero to three cycles later, the first transfers as
+                      in axi_reset, and the whole DMA region read back. Every
+                      byte written before a reset must read back unchanged
+axi_incr_carry        Eight INCR bursts whose address carries out of bit 31,
+                      written and then read, from 0xFFFFFFF8, 0xFFFFFFF0,
+                      0xFFFFF808 (the last beat carries), 0xFFFFFF00 (224 beats
+                      after the carry) and unaligned starts of 1, 2 and 4-byte
+                      beats up to 0xFFFFFFFF. Every beat is refused (SLVERR,
+                      RDATA 0, no byte written), the lowest 4 KiB of the TCM
+                      are read back over AXI and the whole TCM is compared
+                      through the RAM arrays
 fir_axi,              Use case 1, below
 biquad_axi,
 biquad_eq_axi

@@ -387,29 +387,26 @@ void Master::check_outputs() {
   stats_.most_reads_open = std::max<uint64_t>(stats_.most_reads_open, open_reads);
   stats_.most_writes_open = std::max<uint64_t>(stats_.most_writes_open, open_writes);
 
-  // Up to ten bursts of each direction are open. AW is taken exactly when fewer than two
-  // accepted write bursts lack beats, and AR always while at most one read burst is open.
-  if (dut.s_axi_arready_o && !dut.s_axi_arvalid_i) bench_.fail("AXI: arready without arvalid");
+  // The readies come from flops, so they follow the bursts counted after the last edge and
+  // not the valids. AWREADY is high exactly while fewer than two accepted write bursts lack
+  // beats, ARREADY always while at most one read burst is open, and WREADY only while a write
+  // burst lacks beats. The rules hold from the edge at which the readies may rise.
+  const bool settled = !bench_.readies_held();
   if (dut.s_axi_arready_o && open_reads >= kOpenBursts) {
     bench_.fail("AXI: arready with ten read bursts open");
   }
-  if (dut.s_axi_arvalid_i && !dut.s_axi_arready_o && open_reads <= 1 && !bench_.readies_held()) {
-    bench_.fail("AXI: AR refused with " + std::to_string(open_reads) + " read bursts open");
+  if (settled && !dut.s_axi_arready_o && open_reads <= 1) {
+    bench_.fail("AXI: arready low with " + std::to_string(open_reads) + " read bursts open");
   }
-  if (dut.s_axi_awready_o && !dut.s_axi_awvalid_i) bench_.fail("AXI: awready without awvalid");
   if (dut.s_axi_awready_o && open_writes >= kOpenBursts) {
     bench_.fail("AXI: awready with ten write bursts open");
   }
-  if (dut.s_axi_awvalid_i && bool(dut.s_axi_awready_o) != (lacking_beats < 2) &&
-      !bench_.readies_held()) {
+  if (settled && bool(dut.s_axi_awready_o) != (lacking_beats < 2)) {
     bench_.fail("AXI: awready " + std::to_string(dut.s_axi_awready_o) + " with " +
                 std::to_string(lacking_beats) + " accepted write bursts lacking beats");
   }
-
-  // W beats wait for their address, though one taken in the AW cycle itself is let through
-  const bool address_now = dut.s_axi_awvalid_i && dut.s_axi_awready_o;
-  if (dut.s_axi_wready_o && !beats_open && !address_now) {
-    bench_.fail("AXI: wready with no accepted write burst waiting for beats");
+  if (dut.s_axi_wready_o && !beats_open) {
+    bench_.fail("AXI: wready with no accepted write burst lacking beats");
   }
   if (dut.s_axi_rvalid_o && !read_busy) bench_.fail("AXI: R beat with no read burst in progress");
   if (dut.s_axi_bvalid_o && !response_due) {

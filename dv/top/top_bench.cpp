@@ -145,24 +145,32 @@ TopBench::TopBench(VerilatedContext* context, const std::string& test, uint32_t 
 
   // Synchronous inputs with their widths. The Verilated model needs the bits above a port's
   // width clear, so a flip stays inside them.
-#define NVP_PORT(name, width) Port{#name, &dut_->name, int(sizeof dut_->name), ~uint64_t{0} >> (64 - (width))}
-  inputs_ = {NVP_PORT(cmd_valid_i, 1),      NVP_PORT(cmd_instr_i, 64),   NVP_PORT(cmd_scalar0_i, 32),
-             NVP_PORT(cmd_scalar1_i, 32),   NVP_PORT(res_ready_i, 1),    NVP_PORT(psel_i, 1),
-             NVP_PORT(penable_i, 1),        NVP_PORT(pwrite_i, 1),       NVP_PORT(paddr_i, 12),
-             NVP_PORT(pwdata_i, 32),        NVP_PORT(pstrb_i, 4),        NVP_PORT(s_axi_awid_i, 4),
-             NVP_PORT(s_axi_awaddr_i, 32),  NVP_PORT(s_axi_awlen_i, 8),  NVP_PORT(s_axi_awsize_i, 3),
-             NVP_PORT(s_axi_awburst_i, 2),  NVP_PORT(s_axi_awlock_i, 1), NVP_PORT(s_axi_awcache_i, 4),
-             NVP_PORT(s_axi_awprot_i, 3),   NVP_PORT(s_axi_awqos_i, 4),  NVP_PORT(s_axi_awvalid_i, 1),
-             NVP_PORT(s_axi_wdata_i, 64),   NVP_PORT(s_axi_wstrb_i, 8),  NVP_PORT(s_axi_wlast_i, 1),
-             NVP_PORT(s_axi_wvalid_i, 1),   NVP_PORT(s_axi_bready_i, 1), NVP_PORT(s_axi_arid_i, 4),
-             NVP_PORT(s_axi_araddr_i, 32),  NVP_PORT(s_axi_arlen_i, 8),  NVP_PORT(s_axi_arsize_i, 3),
-             NVP_PORT(s_axi_arburst_i, 2),  NVP_PORT(s_axi_arlock_i, 1), NVP_PORT(s_axi_arcache_i, 4),
-             NVP_PORT(s_axi_arprot_i, 3),   NVP_PORT(s_axi_arqos_i, 4),  NVP_PORT(s_axi_arvalid_i, 1),
-             NVP_PORT(s_axi_rready_i, 1),   NVP_PORT(irq_req_i, 1)};
+#define NVP_PORT(name, width) \
+  Port { #name, &dut_->name, int(sizeof dut_->name), ~uint64_t{0} >> (64 - (width)) }
+  inputs_ = {NVP_PORT(cmd_valid_i, 1),     NVP_PORT(cmd_instr_i, 64),
+             NVP_PORT(cmd_scalar0_i, 32),  NVP_PORT(cmd_scalar1_i, 32),
+             NVP_PORT(res_ready_i, 1),     NVP_PORT(psel_i, 1),
+             NVP_PORT(penable_i, 1),       NVP_PORT(pwrite_i, 1),
+             NVP_PORT(paddr_i, 12),        NVP_PORT(pwdata_i, 32),
+             NVP_PORT(pstrb_i, 4),         NVP_PORT(s_axi_awid_i, 4),
+             NVP_PORT(s_axi_awaddr_i, 32), NVP_PORT(s_axi_awlen_i, 8),
+             NVP_PORT(s_axi_awsize_i, 3),  NVP_PORT(s_axi_awburst_i, 2),
+             NVP_PORT(s_axi_awlock_i, 1),  NVP_PORT(s_axi_awcache_i, 4),
+             NVP_PORT(s_axi_awprot_i, 3),  NVP_PORT(s_axi_awqos_i, 4),
+             NVP_PORT(s_axi_awvalid_i, 1), NVP_PORT(s_axi_wdata_i, 64),
+             NVP_PORT(s_axi_wstrb_i, 8),   NVP_PORT(s_axi_wlast_i, 1),
+             NVP_PORT(s_axi_wvalid_i, 1),  NVP_PORT(s_axi_bready_i, 1),
+             NVP_PORT(s_axi_arid_i, 4),    NVP_PORT(s_axi_araddr_i, 32),
+             NVP_PORT(s_axi_arlen_i, 8),   NVP_PORT(s_axi_arsize_i, 3),
+             NVP_PORT(s_axi_arburst_i, 2), NVP_PORT(s_axi_arlock_i, 1),
+             NVP_PORT(s_axi_arcache_i, 4), NVP_PORT(s_axi_arprot_i, 3),
+             NVP_PORT(s_axi_arqos_i, 4),   NVP_PORT(s_axi_arvalid_i, 1),
+             NVP_PORT(s_axi_rready_i, 1),  NVP_PORT(irq_req_i, 1)};
 
   // Outputs that the specification puts on flops
-  flop_outputs_ = {NVP_PORT(cmd_ready_o, 1), NVP_PORT(pready_o, 1), NVP_PORT(s_axi_awready_o, 1),
-                   NVP_PORT(s_axi_wready_o, 1), NVP_PORT(s_axi_arready_o, 1)};
+  flop_outputs_ = {NVP_PORT(cmd_ready_o, 1), NVP_PORT(pready_o, 1),
+                   NVP_PORT(s_axi_awready_o, 1), NVP_PORT(s_axi_wready_o, 1),
+                   NVP_PORT(s_axi_arready_o, 1)};
 #undef NVP_PORT
   flip_rng_.seed(seed ^ 0x5A5A5A5Au);
 
@@ -253,8 +261,12 @@ void TopBench::reset(int cycles) {
 
 void TopBench::check_reset_window() {
   if (in_reset_window() && dut_->axi_active_o) fail("AXI ready or valid output high during reset");
-  if (!axi_driven_ && dut_->axi_active_o) {
-    fail("AXI ready or valid output high with the AXI inputs idle");
+  // With no master the slave waits with its address readies up and everything else down
+  if (!axi_driven_ && (dut_->s_axi_wready_o || dut_->s_axi_bvalid_o || dut_->s_axi_rvalid_o)) {
+    fail("AXI wready or valid output high with the AXI inputs idle");
+  }
+  if (!axi_driven_ && !readies_held() && !(dut_->s_axi_awready_o && dut_->s_axi_arready_o)) {
+    fail("AXI awready or arready low with no burst open");
   }
   if (irq_enable_ == 0 && dut_->irq_o) fail("irq_o high with IRQ_EN clear");
   if (!in_reset_window() && readies_held()) {
@@ -284,7 +296,9 @@ void TopBench::check_flop_outputs() {
   for (size_t n = 0; n < flop_outputs_.size(); n++) {
     outputs[n] = read_port(flop_outputs_[n].data, flop_outputs_[n].bytes);
   }
-  for (size_t n = 0; n < inputs_.size(); n++) inputs[n] = read_port(inputs_[n].data, inputs_[n].bytes);
+  for (size_t n = 0; n < inputs_.size(); n++) {
+    inputs[n] = read_port(inputs_[n].data, inputs_[n].bytes);
+  }
 
 #if VM_COVERAGE
   static std::vector<uint32_t> symbol_counters;
@@ -294,7 +308,9 @@ void TopBench::check_flop_outputs() {
 #endif
 
   auto restore = [&]() {
-    for (size_t n = 0; n < inputs_.size(); n++) write_port(inputs_[n].data, inputs_[n].bytes, inputs[n]);
+    for (size_t n = 0; n < inputs_.size(); n++) {
+      write_port(inputs_[n].data, inputs_[n].bytes, inputs[n]);
+    }
   };
   auto changed = [&]() {
     std::string names;
@@ -307,7 +323,8 @@ void TopBench::check_flop_outputs() {
   };
 
   for (int pass = 0; pass < 2; pass++) {
-    const uint64_t chosen = pass == 0 ? ~uint64_t{0} : (uint64_t{flip_rng_()} << 32 | flip_rng_());
+    const uint64_t chosen =
+        pass == 0 ? ~uint64_t{0} : (uint64_t{flip_rng_()} << 32 | flip_rng_());
     for (size_t n = 0; n < inputs_.size(); n++) {
       if ((chosen >> n) & 1) {
         write_port(inputs_[n].data, inputs_[n].bytes, inputs[n] ^ inputs_[n].mask);
@@ -323,7 +340,9 @@ void TopBench::check_flop_outputs() {
     for (size_t n = 0; n < inputs_.size(); n++) {
       write_port(inputs_[n].data, inputs_[n].bytes, inputs[n] ^ inputs_[n].mask);
       dut_->eval();
-      if (!changed().empty()) culprits += std::string(culprits.empty() ? "" : ", ") + inputs_[n].name;
+      if (!changed().empty()) {
+        culprits += std::string(culprits.empty() ? "" : ", ") + inputs_[n].name;
+      }
       restore();
     }
     fail(moved + " changed with the inputs of the same cycle (" +
