@@ -752,6 +752,30 @@ axi_core_words_1      Random AXI bursts and core loads and stores meeting on the
 to _3                 same words, same section
 ===================== ============================================================
 
+AXI4 rates
+~~~~~~~~~~
+
+``axi_rates`` fails when a burst alone, or a run of back-to-back INCR bursts,
+leaves a gap of more than one cycle between beats from the fifth beat on, and
+when the read and the write of 256 beats together take more than two cycles a
+beat from beat 8 on. These are the specification's promises in "Rate". The
+figures below are for 8-byte beats, from ``build/top/Vtb_top
++test=axi_rates`` on this tree after the ready outputs moved to flops. They
+are the same as before the move.
+
+============================================== ==================== ===========
+Traffic                                        Measured             Limit
+============================================== ==================== ===========
+Any burst alone, widest gap from beat 4 on     1 cycle              1 cycle
+128 beats in back-to-back writes of 1, 2, 4    128 cycles each      \-
+and 16 beats
+128 beats in back-to-back reads of 1, 2, 4     130, 129, 128, 128   \-
+and 16 beats                                   cycles
+Widest gap from beat 4 on, back to back        1 cycle              1 cycle
+Beats 8 to 255 of a write beside a read        278 cycles           494 cycles
+Beats 8 to 255 of that read                    308 cycles           494 cycles
+============================================== ==================== ===========
+
 Use case 1 under AXI writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
