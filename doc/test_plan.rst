@@ -759,17 +759,17 @@ AXI4 rates
 leaves a gap of more than one cycle between beats from the fifth beat on, and
 when the read and the write of 256 beats together take more than two cycles a
 beat from beat 8 on. These are the specification's promises in "Rate". The
-figures below are for 8-byte beats, from ``build/top/Vtb_top
-+test=axi_rates`` on this tree after the ready outputs moved to flops. They
-are the same as before the move.
+figures below come from the case ``axi_rates`` of ``make test-top`` on this
+tree, after the ready outputs moved to flops, and are the same as before the
+move. The gaps are taken over every size, the cycle counts with 8-byte beats.
 
 ============================================== ==================== ===========
 Traffic                                        Measured             Limit
 ============================================== ==================== ===========
 Any burst alone, widest gap from beat 4 on     1 cycle              1 cycle
-128 beats in back-to-back writes of 1, 2, 4    128 cycles each      \-
+128 beats in back-to-back writes of 1, 2, 4    128 cycles each      none
 and 16 beats
-128 beats in back-to-back reads of 1, 2, 4     130, 129, 128, 128   \-
+128 beats in back-to-back reads of 1, 2, 4     130, 129, 128, 128   none
 and 16 beats                                   cycles
 Widest gap from beat 4 on, back to back        1 cycle              1 cycle
 Beats 8 to 255 of a write beside a read        278 cycles           494 cycles
