@@ -426,7 +426,10 @@ bool incr_carry(TopBench& bench, const Options& options) {
       burst.size = shape.size;
       if (write) axi::fill_data(random, burst, 0);
       for (const axi::Beat& beat : axi::beats_of(burst)) {
-        if (beat.served) bench.fail("AXI: beat of " + axi::describe(burst) + " expected served");
+        if (beat.served) {
+          bench.fail("AXI: the beat model serves a beat of " + axi::describe(burst) +
+                     ", which lies above the TCM or after the carry");
+        }
         carried += beat.addr < shape.addr;
       }
       master.add(burst);
