@@ -170,7 +170,7 @@ axi_reset_idle      Six resets of the unit alone at an idle AXI port
 =================== ============================================================
 
 Ready outputs from flops
-~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 The specification puts ``cmd_ready_o``, ``pready_o``, ``s_axi_awready_o``,
 ``s_axi_arready_o`` and ``s_axi_wready_o`` on flops. In every cycle of every
@@ -182,7 +182,10 @@ fails the case, which then names the inputs that move it on their own.
 ``pprot_i`` is tied to 0 inside ``tb_top`` and is not flipped. In a coverage
 build the line and branch counters of the top scope are restored after the
 flips, so that logic reached only under flipped inputs is not counted. The
-counters of the MAC lane instances and of the packages are not restored.
+counters of the MAC lane instances and of the packages are not restored, and
+the restore has not yet run in a coverage build. The check cost about a tenth
+of the run time of ``reset_mid_fir`` (24.8 s against 22.6 s for a copy of the
+harness built without it).
 
 The specification does not say whether the other outputs may follow the
 inputs of their cycle: ``res_valid_o``, ``res_data_o``, ``prdata_o``,
