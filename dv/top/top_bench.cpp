@@ -167,11 +167,34 @@ TopBench::TopBench(VerilatedContext* context, const std::string& test, uint32_t 
              NVP_PORT(s_axi_arqos_i, 4),   NVP_PORT(s_axi_arvalid_i, 1),
              NVP_PORT(s_axi_rready_i, 1),  NVP_PORT(irq_req_i, 1)};
 
-  // Outputs that the specification puts on flops
-  flop_outputs_ = {NVP_PORT(cmd_ready_o, 1), NVP_PORT(pready_o, 1),
-                   NVP_PORT(s_axi_awready_o, 1), NVP_PORT(s_axi_wready_o, 1),
-                   NVP_PORT(s_axi_arready_o, 1)};
+  // Every output of nvp_top. Only prdata_o and pslverr_o may follow inputs of their own
+  // cycle, and only the APB inputs the specification lists for them.
+  outputs_ = {NVP_PORT(cmd_ready_o, 1),     NVP_PORT(res_valid_o, 1),
+              NVP_PORT(res_data_o, 32),     NVP_PORT(prdata_o, 32),
+              NVP_PORT(pready_o, 1),        NVP_PORT(pslverr_o, 1),
+              NVP_PORT(s_axi_awready_o, 1), NVP_PORT(s_axi_wready_o, 1),
+              NVP_PORT(s_axi_bid_o, 4),     NVP_PORT(s_axi_bresp_o, 2),
+              NVP_PORT(s_axi_bvalid_o, 1),  NVP_PORT(s_axi_arready_o, 1),
+              NVP_PORT(s_axi_rid_o, 4),     NVP_PORT(s_axi_rdata_o, 64),
+              NVP_PORT(s_axi_rresp_o, 2),   NVP_PORT(s_axi_rlast_o, 1),
+              NVP_PORT(s_axi_rvalid_o, 1),  NVP_PORT(irq_o, 1)};
 #undef NVP_PORT
+
+  auto inputs_named = [this](std::initializer_list<const char*> names) {
+    uint64_t set = 0;
+    for (const char* name : names) {
+      for (size_t n = 0; n < inputs_.size(); n++) {
+        if (std::string(inputs_[n].name) == name) set |= uint64_t{1} << n;
+      }
+    }
+    return set;
+  };
+  apb_inputs_ = inputs_named({"psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i"});
+  prdata_inputs_ = inputs_named({"psel_i", "pwrite_i", "paddr_i"});
+  for (Port& port : outputs_) {
+    if (std::string(port.name) == "prdata_o") port.allowed = prdata_inputs_;
+    if (std::string(port.name) == "pslverr_o") port.allowed = apb_inputs_;
+  }
   flip_rng_.seed(seed ^ 0x5A5A5A5Au);
 
   // A synchronizer that starts at 0 gives the units no reset edge, so their
@@ -205,7 +228,7 @@ void TopBench::expect_equal(const std::string& what, uint64_t expected, uint64_t
 void TopBench::tick() {
   dut_->clk_i = 0;
   dut_->eval();
-  check_flop_outputs();
+  check_same_cycle_paths();
   sample();
   for (PortAgent* agent : agents_) agent->sample();
 
@@ -287,14 +310,16 @@ void TopBench::check_reset_window() {
   if (dut_->commit_valid_o) fail("commit during reset");
 }
 
-// Every flop output must hold while the inputs of its own cycle change. The inputs are flipped
-// all at once and then a random half of them, and put back before the clock edge.
-void TopBench::check_flop_outputs() {
-  flop_checks_++;
-  uint64_t outputs[8];
+// No output may follow an input of its own cycle, apart from the APB paths the specification
+// lists. Every cycle the inputs are flipped in four sets (all of them, all but the APB inputs,
+// all but those of prdata_o, and a random half), and each output is compared whenever no
+// input it may follow was flipped. The inputs are put back before the clock edge.
+void TopBench::check_same_cycle_paths() {
+  path_checks_++;
+  uint64_t outputs[32];
   uint64_t inputs[64];
-  for (size_t n = 0; n < flop_outputs_.size(); n++) {
-    outputs[n] = read_port(flop_outputs_[n].data, flop_outputs_[n].bytes);
+  for (size_t n = 0; n < outputs_.size(); n++) {
+    outputs[n] = read_port(outputs_[n].data, outputs_[n].bytes);
   }
   for (size_t n = 0; n < inputs_.size(); n++) {
     inputs[n] = read_port(inputs_[n].data, inputs_[n].bytes);
@@ -307,52 +332,50 @@ void TopBench::check_flop_outputs() {
   save_counters(*dut_->rootp, root_counters);
 #endif
 
-  auto restore = [&]() {
+  auto flip = [&](uint64_t flips) {
     for (size_t n = 0; n < inputs_.size(); n++) {
-      write_port(inputs_[n].data, inputs_[n].bytes, inputs[n]);
+      const uint64_t value = (flips >> n) & 1 ? inputs[n] ^ inputs_[n].mask : inputs[n];
+      write_port(inputs_[n].data, inputs_[n].bytes, value);
     }
+    dut_->eval();
   };
-  auto changed = [&]() {
+  auto moved = [&](uint64_t flips) {
     std::string names;
-    for (size_t n = 0; n < flop_outputs_.size(); n++) {
-      if (read_port(flop_outputs_[n].data, flop_outputs_[n].bytes) != outputs[n]) {
-        names += std::string(names.empty() ? "" : ", ") + flop_outputs_[n].name;
+    for (size_t n = 0; n < outputs_.size(); n++) {
+      if ((flips & outputs_[n].allowed) != 0) continue;
+      if (read_port(outputs_[n].data, outputs_[n].bytes) != outputs[n]) {
+        names += std::string(names.empty() ? "" : ", ") + outputs_[n].name;
       }
     }
     return names;
   };
 
-  for (int pass = 0; pass < 2; pass++) {
-    const uint64_t chosen =
-        pass == 0 ? ~uint64_t{0} : (uint64_t{flip_rng_()} << 32 | flip_rng_());
-    for (size_t n = 0; n < inputs_.size(); n++) {
-      if ((chosen >> n) & 1) {
-        write_port(inputs_[n].data, inputs_[n].bytes, inputs[n] ^ inputs_[n].mask);
-      }
-    }
-    dut_->eval();
-    const std::string moved = changed();
-    restore();
-    if (moved.empty()) continue;
+  const uint64_t all = inputs_.size() >= 64 ? ~uint64_t{0} : (uint64_t{1} << inputs_.size()) - 1;
+  const uint64_t sets[] = {all, all & ~apb_inputs_, all & ~prdata_inputs_,
+                           all & (uint64_t{flip_rng_()} << 32 | flip_rng_())};
+  static const char* set_names[] = {"every input", "every input but the APB ones",
+                                    "every input but psel_i, pwrite_i and paddr_i",
+                                    "a random half of the inputs"};
+  for (int set = 0; set < 4; set++) {
+    flip(sets[set]);
+    const std::string names = moved(sets[set]);
+    if (names.empty()) continue;
 
     // Name the inputs that move an output on their own, for the failure report
     std::string culprits;
     for (size_t n = 0; n < inputs_.size(); n++) {
-      write_port(inputs_[n].data, inputs_[n].bytes, inputs[n] ^ inputs_[n].mask);
-      dut_->eval();
-      if (!changed().empty()) {
+      flip(uint64_t{1} << n);
+      if (!moved(uint64_t{1} << n).empty()) {
         culprits += std::string(culprits.empty() ? "" : ", ") + inputs_[n].name;
       }
-      restore();
     }
-    fail(moved + " changed with the inputs of the same cycle (" +
-         (pass == 0 ? "all inputs inverted" : "a random half of the inputs inverted") +
-         "), alone by " + (culprits.empty() ? "no single input" : culprits));
+    fail(names + " changed with the inputs of the same cycle (" + set_names[set] +
+         " inverted), alone by " + (culprits.empty() ? "no single input" : culprits));
     break;
   }
 
-  dut_->eval();
-  if (!changed().empty()) fail("outputs did not return after the inputs were put back");
+  flip(0);
+  if (!moved(0).empty()) fail("outputs did not return after the inputs were put back");
 #if VM_COVERAGE
   restore_counters(*dut_->rootp->vlSymsp, symbol_counters);
   restore_counters(*dut_->rootp, root_counters);

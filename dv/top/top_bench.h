@@ -100,7 +100,7 @@ class TopBench {
   }
   // load() takes the TCM as it stands instead of seeding it
   void keep_tcm(bool keep) { keep_tcm_ = keep; }
-  uint64_t flop_checks() const { return flop_checks_; }
+  uint64_t path_checks() const { return path_checks_; }
 
   // Port models beside the command, result and APB drivers
   void attach(PortAgent* agent) { agents_.push_back(agent); }
@@ -171,7 +171,7 @@ class TopBench {
 
   void sample();
   void drive();
-  void check_flop_outputs();
+  void check_same_cycle_paths();
   void check_reset_window();
   void check_commit_state();
   void fill_memory(const nvp::Program& program, nvp::Model& scratch);
@@ -210,18 +210,20 @@ class TopBench {
   uint64_t first_command_cycle_ = 0;
   uint64_t first_apb_cycle_ = 0;
 
-  // same-cycle input flips of the flop checker, on their own generator so that traffic keeps
-  // its seeds
+  // same-cycle input flips, on their own generator so that traffic keeps its seeds
   struct Port {
     const char* name;
     void* data;
     int bytes;
     uint64_t mask;
+    uint64_t allowed = 0;  // inputs an output may follow in its own cycle
   };
   std::vector<Port> inputs_;
-  std::vector<Port> flop_outputs_;
+  std::vector<Port> outputs_;
+  uint64_t apb_inputs_ = 0;
+  uint64_t prdata_inputs_ = 0;
   std::mt19937 flip_rng_;
-  uint64_t flop_checks_ = 0;
+  uint64_t path_checks_ = 0;
 
   uint32_t skip_low_ = 0;
   uint32_t skip_high_ = 0;

@@ -323,11 +323,11 @@ int main(int argc, char** argv) {
   if (!coverage_file.empty()) context->coveragep()->write(coverage_file.c_str());
 #endif
 
-  std::printf("%s: %llu cycles, %llu commits, ready outputs held against input flips in %llu "
-              "cycles\n",
+  std::printf("%s: %llu cycles, %llu commits, outputs held against same-cycle input flips in "
+              "%llu cycles\n",
               options.test.c_str(), static_cast<unsigned long long>(bench.cycle()),
               static_cast<unsigned long long>(bench.commits()),
-              static_cast<unsigned long long>(bench.flop_checks()));
+              static_cast<unsigned long long>(bench.path_checks()));
   if (passed && bench.failures() == 0) {
     std::printf("TEST PASSED\n");
     return 0;
