@@ -129,8 +129,8 @@ mixed_1 to _4       Random programs that mix Q15, Q31 and binary32 with loads,
 The directed programs are the cases from ``loops_two_levels`` to
 ``store_same_word`` in TOP_TESTS of ``dv/top/top.mk``.
 
-Every top-level run also checks the ready outputs on every cycle (see
-"Ready outputs from flops" below) and that each commit's tag is the next in age
+Every top-level run also checks every output against the inputs of its own
+cycle (see "Same-cycle paths" below) and that each commit's tag is the next in age
 order after the previous one (the check restarts after a trap, an abort or a
 reset), every IRQ_STATUS bit with its ``irq_o`` and its write-one-to-clear at
 the end, and the result-slot rule exactly. A program that breaks the rule
@@ -170,27 +170,33 @@ axi_reset           Ten resets of the unit and the master together in
 axi_reset_idle      Six resets of the unit alone at an idle AXI port
 =================== ============================================================
 
-Ready outputs from flops
-~~~~~~~~~~~~~~~~~~~~~~~~
+Same-cycle paths
+~~~~~~~~~~~~~~~~
 
-The specification puts ``cmd_ready_o``, ``pready_o``, ``s_axi_awready_o``,
-``s_axi_arready_o`` and ``s_axi_wready_o`` on flops. In every cycle of every
-case, once the inputs are driven and evaluated, the harness reads these five
-outputs, inverts every synchronous input and evaluates again, then inverts a
-random half of them (a generator of its own, so that the traffic of each case
-keeps its seed), and puts them back before the clock edge. A ready that moves
-fails the case, which then names the inputs that move it on their own.
-``pprot_i`` is tied to 0 inside ``tb_top`` and is not flipped. In a coverage
-build the line and branch counters of the top scope are restored after the
-flips, so that logic reached only under flipped inputs is not counted. The
-counters of the MAC lane instances and of the packages are not restored, and
-the restore has not yet run in a coverage build. The check cost about a tenth
-of the run time of ``reset_mid_fir`` (24.8 s against 22.6 s for a copy of the
-harness built without it).
+The specification puts every output on flops, except ``prdata_o``, which may
+follow ``psel_i``, ``pwrite_i`` and ``paddr_i`` in the same cycle, and
+``pslverr_o``, which may follow those and ``penable_i``, ``pstrb_i`` and
+``pwdata_i``. In every cycle of every case, once the inputs are driven and
+evaluated, the harness reads every output and then flips the synchronous
+inputs in four sets, evaluating after each: every input, every input but the
+six APB ones, every input but the three of ``prdata_o``, and a random half.
+An output is compared after each set that leaves all of its own inputs
+alone, and the inputs are put back before the clock edge. An output that
+moves fails the case, which then names the inputs that move it on their own.
+For example, a ``pready_o`` that followed ``psel_i`` fails at the first APB
+access, and a ``prdata_o`` that followed ``penable_i`` fails with the third
+set. The random half comes from a generator of its own, so that the traffic
+of each case keeps its seed. ``pprot_i`` is tied to 0 inside ``tb_top`` and is
+not flipped. The summary line of each case gives the number of cycles
+checked.
 
-The specification does not say whether the other outputs may follow the
-inputs of their cycle: ``res_valid_o``, ``res_data_o``, ``prdata_o``,
-``pslverr_o``, ``irq_o`` and the B and R channels. They are not checked.
+In a coverage build the line and branch counters of the top scope are
+restored after the flips, so that logic reached only under flipped inputs is
+not counted. The counters of the MAC lane instances and of the packages are
+not restored, and the restore has not yet run in a coverage build. With the
+readies alone checked, the flips cost about a tenth of the run time of
+``reset_mid_fir`` (24.8 s against 22.6 s for a copy of the harness built
+without them).
 
 Sticky flags
 ~~~~~~~~~~~~
