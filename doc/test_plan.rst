@@ -180,8 +180,8 @@ follow ``psel_i``, ``pwrite_i`` and ``paddr_i`` in the same cycle, and
 evaluated, the harness reads every output and then flips the synchronous
 inputs in four sets, evaluating after each: every input, every input but the
 six APB ones, every input but the three of ``prdata_o``, and a random half.
-An output is compared after each set that leaves all of its own inputs
-alone, and the inputs are put back before the clock edge. An output that
+An output is compared after each set that flips none of the inputs it may
+follow, and the inputs are put back before the clock edge. An output that
 moves fails the case, which then names the inputs that move it on their own.
 For example, a ``pready_o`` that followed ``psel_i`` fails at the first APB
 access, and a ``prdata_o`` that followed ``penable_i`` fails with the third
