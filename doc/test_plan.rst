@@ -188,7 +188,9 @@ access, and a ``prdata_o`` that followed ``penable_i`` fails with the third
 set. The random half comes from a generator of its own, so that the traffic
 of each case keeps its seed. ``pprot_i`` is tied to 0 inside ``tb_top`` and is
 not flipped. The summary line of each case gives the number of cycles
-checked.
+checked. ``make elab`` checks the same table on the elaborated netlist (see
+"Port paths and reset net"), while this check sees the simulated design under
+the traffic of each case.
 
 In a coverage build the line and branch counters of the top scope are
 restored after the flips, so that logic reached only under flipped inputs is
