@@ -195,10 +195,10 @@ the traffic of each case.
 In a coverage build the line and branch counters of the top scope are
 restored after the flips, so that logic reached only under flipped inputs is
 not counted. The counters of the MAC lane instances and of the packages are
-not restored, and the restore has not yet run in a coverage build. With the
-readies alone checked, the flips cost about a tenth of the run time of
-``reset_mid_fir`` (24.8 s against 22.6 s for a copy of the harness built
-without them).
+not restored, and the restore has not yet run in a coverage build. On a
+loaded machine ``reset_mid_fir`` took 22.4 s with the check and 22.0 s with a
+copy of the harness built without it, so the flips cost little beside the
+model and the other checkers.
 
 Sticky flags
 ~~~~~~~~~~~~
