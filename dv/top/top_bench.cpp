@@ -8,6 +8,12 @@
 
 #include "Vtb_top.h"
 #include "Vtb_top__Syms.h"
+#include "Vtb_top___024root.h"
+#include "Vtb_top_nvp_cordic_pkg.h"
+#include "Vtb_top_nvp_lsu_pkg.h"
+#include "Vtb_top_nvp_perm_pkg.h"
+#include "Vtb_top_nvp_pkg.h"
+#include "Vtb_top_nvp_tcm_pkg.h"
 #include "verilated.h"
 #include "verilated_syms.h"
 
@@ -121,6 +127,29 @@ void save_counters(T& scope, std::vector<uint32_t>& copy) {
 template <typename T>
 void restore_counters(T& scope, const std::vector<uint32_t>& copy) {
   if constexpr (HasCounters<T>::value) std::copy(copy.begin(), copy.end(), scope.__Vcoverage);
+}
+
+// Every scope that keeps counters: the flattened design, the packages and the MAC lanes,
+// which Verilator keeps as modules of their own. A scope renamed by Verilator stops the build.
+template <typename Root, typename Visit>
+void for_each_counter_scope(Root& root, Visit visit) {
+  auto& symbols = *root.vlSymsp;
+  visit(symbols, 0);
+  visit(root, 1);
+  visit(*root.__PVT__nvp_pkg, 2);
+  visit(*root.__PVT__nvp_cordic_pkg, 3);
+  visit(*root.__PVT__nvp_lsu_pkg, 4);
+  visit(*root.__PVT__nvp_perm_pkg, 5);
+  visit(*root.__PVT__nvp_tcm_pkg, 6);
+  visit(symbols.TOP__tb_top__DOT__u_cover, 7);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__0__KET____DOT__u_lane, 8);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__1__KET____DOT__u_lane, 9);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__2__KET____DOT__u_lane, 10);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__3__KET____DOT__u_lane, 11);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__4__KET____DOT__u_lane, 12);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__5__KET____DOT__u_lane, 13);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__6__KET____DOT__u_lane, 14);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__7__KET____DOT__u_lane, 15);
 }
 
 }  // namespace
@@ -326,10 +355,11 @@ void TopBench::check_same_cycle_paths() {
   }
 
 #if VM_COVERAGE
-  static std::vector<uint32_t> symbol_counters;
-  static std::vector<uint32_t> root_counters;
-  save_counters(*dut_->rootp->vlSymsp, symbol_counters);
-  save_counters(*dut_->rootp, root_counters);
+  static std::vector<std::vector<uint32_t>> counters;
+  for_each_counter_scope(*dut_->rootp, [&](auto& scope, size_t index) {
+    if (counters.size() <= index) counters.resize(index + 1);
+    save_counters(scope, counters[index]);
+  });
 #endif
 
   auto flip = [&](uint64_t flips) {
@@ -377,8 +407,9 @@ void TopBench::check_same_cycle_paths() {
   flip(0);
   if (!moved(0).empty()) fail("outputs did not return after the inputs were put back");
 #if VM_COVERAGE
-  restore_counters(*dut_->rootp->vlSymsp, symbol_counters);
-  restore_counters(*dut_->rootp, root_counters);
+  for_each_counter_scope(*dut_->rootp, [&](auto& scope, size_t index) {
+    restore_counters(scope, counters[index]);
+  });
 #endif
 }
 
