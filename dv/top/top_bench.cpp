@@ -9,11 +9,6 @@
 #include "Vtb_top.h"
 #include "Vtb_top__Syms.h"
 #include "Vtb_top___024root.h"
-#include "Vtb_top_nvp_cordic_pkg.h"
-#include "Vtb_top_nvp_lsu_pkg.h"
-#include "Vtb_top_nvp_perm_pkg.h"
-#include "Vtb_top_nvp_pkg.h"
-#include "Vtb_top_nvp_tcm_pkg.h"
 #include "verilated.h"
 #include "verilated_syms.h"
 
@@ -129,27 +124,24 @@ void restore_counters(T& scope, const std::vector<uint32_t>& copy) {
   if constexpr (HasCounters<T>::value) std::copy(copy.begin(), copy.end(), scope.__Vcoverage);
 }
 
-// Every scope that keeps counters: the flattened design, the packages and the MAC lanes,
-// which Verilator keeps as modules of their own. A scope renamed by Verilator stops the build.
+// Every scope whose counters the model increments: the flattened design, the cover module
+// and the MAC lanes, which Verilator keeps as modules of their own. Package functions count
+// in their callers' scopes, and the package objects are never built. A scope renamed by
+// Verilator stops the build.
 template <typename Root, typename Visit>
 void for_each_counter_scope(Root& root, Visit visit) {
   auto& symbols = *root.vlSymsp;
   visit(symbols, 0);
   visit(root, 1);
-  visit(*root.__PVT__nvp_pkg, 2);
-  visit(*root.__PVT__nvp_cordic_pkg, 3);
-  visit(*root.__PVT__nvp_lsu_pkg, 4);
-  visit(*root.__PVT__nvp_perm_pkg, 5);
-  visit(*root.__PVT__nvp_tcm_pkg, 6);
-  visit(symbols.TOP__tb_top__DOT__u_cover, 7);
-  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__0__KET____DOT__u_lane, 8);
-  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__1__KET____DOT__u_lane, 9);
-  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__2__KET____DOT__u_lane, 10);
-  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__3__KET____DOT__u_lane, 11);
-  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__4__KET____DOT__u_lane, 12);
-  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__5__KET____DOT__u_lane, 13);
-  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__6__KET____DOT__u_lane, 14);
-  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__7__KET____DOT__u_lane, 15);
+  visit(symbols.TOP__tb_top__DOT__u_cover, 2);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__0__KET____DOT__u_lane, 3);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__1__KET____DOT__u_lane, 4);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__2__KET____DOT__u_lane, 5);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__3__KET____DOT__u_lane, 6);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__4__KET____DOT__u_lane, 7);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__5__KET____DOT__u_lane, 8);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__6__KET____DOT__u_lane, 9);
+  visit(symbols.TOP__tb_top__DOT__u_dut__DOT__u_mac__DOT__g_lane__BRA__7__KET____DOT__u_lane, 10);
 }
 
 }  // namespace
