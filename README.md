@@ -49,6 +49,9 @@ Documents:
 | `dv/top/` | The top-level Verilator harness and its host model |
 | `dv/model/` | The C++ reference model and its self-tests |
 | `dv/programs/` | Instruction encoder, kernels (FIR, biquad, FFT, polar), directed and random programs, accuracy scripts |
+| `dv/formal/` | The two-lane formal harness and its SymbiYosys tasks |
+| `dv/coverage/` | Coverage exclusions and the report reader |
+| `dv/gate/` | Port-only testbench and vectors for the synthesized netlist |
 | `dv/mutants/` | The mutant table and the scripts that draw and run it |
 | `syn/` | Yosys elaboration script, OpenROAD flow config, SDC, timing script and report reader |
 | `sw/` | Register header |
@@ -58,27 +61,38 @@ Documents:
 
 ```
 make lint      # Verilator -Wall and slang on the simulation and the shipped build
-make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
+make elab      # Yosys: no latch, loop or bad driver, port paths as specified, reset on flop clears only
 make test      # unit and top-level tests; closes with "N passed, N failed"
-make coverage  # line, branch and cover-point coverage of what make test ran (not in CI yet)
+make coverage  # line, branch and cover-point coverage of what make test ran
 make mutants   # the mutant table (dv/mutants/mutants.tsv) against the unit tests
 make formal    # SymbiYosys on issue, register file and trap at two lanes, then the harness in Verilator
 make synth     # OpenROAD flow synthesis for IHP SG13G2 and slow-corner timing (not in CI)
 make synth UNIT=nvp_mac   # one unit alone through the same flow, cells as flops and the rest
 make pnr UNIT=nvp_count   # layout of one unit (not in CI); NVP_PARAMS="Lanes 2" for a reduced size
+make gate-reset           # the synthesized netlist leaves reset from X in Icarus (not in CI)
+make gate-fir GATE_FIR_SAMPLES=1   # the FIR program on the netlist in Icarus (not in CI)
 ```
 
 `bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
-`build/venv`) and runs lint, elab, mutants, formal and test. On eight cores
-lint, elab, mutants and formal took 24 minutes, and `make test` took 33
-minutes on a machine that was also running the whole-design synthesis, so the
-run is past the half hour it aims at. The EDA tools (Verilator 5.052, slang,
-Yosys with read_slang, eqy, SymbiYosys) are taken from the machine.
-`make coverage` reads the coverage files that `make test` leaves, so it runs
-after it. It is not part of CI yet (see the known issues). `make synth` and
-`make pnr` need the OpenROAD flow in `$FLOW_HOME` and the PDK in `$PDK_ROOT`.
-The whole-design `make synth` took about an hour, a unit alone takes seconds
-to minutes.
+`build/venv`) and runs lint, elab, mutants, formal, test and coverage, printing
+the time of each. On eight cores with nothing else running the whole run took
+23 minutes: lint 53 s, elab 52 s, mutants 464 s, formal 106 s, test 700 s
+and coverage 2 s. The EDA tools (Verilator 5.052, slang, Yosys with
+read_slang, eqy, SymbiYosys) are taken from the machine. `make coverage` reads
+the coverage files that `make test` leaves, so it runs after it. `make synth`,
+`make pnr` and the gate-level targets need the OpenROAD flow in `$FLOW_HOME`
+and the PDK in `$PDK_ROOT`, and the gate-level targets the netlist that `make
+synth` writes. The whole-design `make synth` took 74 minutes, a unit alone
+takes seconds to minutes.
+
+Layout runs unit by unit, because the design is far past the 40,000 cells
+that one run routes in a session. nvp_count and nvp_trap were laid out at full
+size (the table below). The plan is to lay out nvp_cmdq, nvp_loop and nvp_tcm
+at full size and the lane-parallel units (nvp_mac, nvp_fma, nvp_cordic,
+nvp_perm, nvp_lsu, nvp_vrf) at two lanes, where each lane's datapath is the one
+the eight-lane build repeats, so that its paths and its routing density stand
+for the full unit. Most of these have not been laid out yet (see the known
+issues).
 
 ## Features that work
 
@@ -98,7 +112,8 @@ to minutes.
   overflow and invalid, watchpoints, host interrupts and debug halt, resume
   from the trapping element, and ABORT (nvp_trap).
 - Q31 and Q15-pair multiply-accumulate with 80-bit accumulators, fixed-point
-  arithmetic, all four rounding modes and saturation (nvp_mac).
+  arithmetic, all four rounding modes and saturation, and a signed readout
+  shift for coefficients with fewer fraction bits than the samples (nvp_mac).
 - binary32 fused multiply-add and the other binary32 operations with all
   flags, four rounding modes, flush-to-zero and full subnormal support
   (nvp_fma).
@@ -113,13 +128,14 @@ to minutes.
   the AXI4 slave in its bank slot: INCR and WRAP bursts, FIXED bursts of 1 to
   16 beats, narrow transfers with strobes, the next burst's address taken
   while the current one moves, one beat per cycle also across back-to-back
-  short bursts (nvp_tcm).
+  short bursts, every ready output from a flop (nvp_tcm).
 - Utilization counters for cycles, groups per unit and format, and dispatch
   stalls by cause, with clear and freeze (nvp_count).
 - Kernels bit-exact to the reference model: a 256-tap Q31 FIR and an
   8-section Q31 DF2T biquad cascade on 64-sample blocks across 64 channels,
-  the same cascade as an equalizer with Q2.30 coefficients (high-pass,
-  shelves, peaking sections and a low-pass from the usual audio EQ formulas),
+  the same cascade as an equalizer (high-pass, shelves, peaking sections and a
+  low-pass from the usual audio EQ formulas, Q2.30 sections and a Q3.29 high
+  shelf up to +12 dB, five MACs per sample and section),
   complex Q31 FFTs of 1,024 and 4,096 points, and magnitude, phase and dB of
   complex blocks.
 
@@ -133,32 +149,39 @@ to minutes.
 | Q31 biquad cascade (8 DF2T sections) against scipy.signal.sosfilt in double precision | 139.80 dB SNR, worst error 2.66 LSB | within 3 dB of the noise of the Q31 roundings inside each block (139.88 dB), worst error under 18.30 LSB | `make test` (biquad-accuracy) |
 | Q31 biquad cascade, fraction of cycles in which nvp_mac takes a Q31 group | 92.7% (20,480 of 22,092 cycles) | at least 85% | `make test` (top-level case biquad, testbench measurement, without AXI traffic) |
 | Q31 biquad cascade under AXI4 writes of 105.0 MB/s, COUNT1 / COUNT0 over the same window | 92.3% (20,480 of 22,199 cycles), every counter equal to the same run without AXI traffic | at least 85% at 100 MB/s or more | `make test` (top-level case biquad_axi) |
-| Equalizer cascade (high-pass, two shelves, four peaking sections, low-pass per channel, Q2.30 coefficients up to 1.9991) against scipy.signal.sosfilt | 132.54 dB SNR, worst error 472 LSB | within 3 dB of the noise of its own roundings (131.08 dB), worst error under 11,442 LSB | `make test` (biquad-eq-accuracy) |
-| Equalizer cascade, fraction of cycles in which nvp_mac takes a Q31 group | 98.6% (40,960 of 41,548 cycles, every product taken twice) | at least 85% | `make test` (top-level case biquad_eq) |
-| Equalizer cascade under AXI4 writes of 105.0 MB/s, COUNT1 / COUNT0 | 98.3% (40,960 of 41,655 cycles), every counter equal to the same run without AXI traffic | at least 85% at 100 MB/s or more | `make test` (top-level case biquad_eq_axi) |
+| Equalizer cascade (high-pass, two shelves, four peaking sections, low-pass per channel; Q2.30 sections and a Q3.29 high shelf up to +12 dB) against scipy.signal.sosfilt | 126.45 dB SNR, worst error 818 LSB | within 3 dB of the noise of its own roundings (126.38 dB), worst error under 20,176 LSB | `make test` (biquad-eq-accuracy) |
+| Equalizer cascade, fraction of cycles in which nvp_mac takes a Q31 group | 92.7% (20,480 of 22,100 cycles, five MACs per sample and section) | at least 85% | `make test` (top-level case biquad_eq) |
+| Equalizer cascade under AXI4 writes of 105.0 MB/s, COUNT1 / COUNT0 | 92.2% (20,480 of 22,207 cycles), every counter equal to the same run without AXI traffic | at least 85% at 100 MB/s or more | `make test` (top-level case biquad_eq_axi) |
 | 1,024-point complex Q31 FFT against numpy.fft, full-scale random input | 150.9 to 151.2 dB SNR on three random blocks, 157.7 dB on the headroom block of design review 2-5 | at least 120 dB | `make test` (fft-accuracy) |
 | 4,096-point complex Q31 FFT against numpy.fft | 145.0 dB SNR | reported only | `make test` (fft-accuracy) |
 | Rotation by index and by angle (VROTK, VROTA, VCROT), worst error | 3.6 units of 2^-31 at full scale, 0.50 of the bound on tiny vectors | 2^-27 of the input magnitude plus 2^-31 | `make test` (unit-cordic) |
 | Every circular rotator result, worst error | 3.6 units of 2^-31 | 2^-24 of full scale (128 units) | `make test` (unit-cordic) |
 | Exhaustive angle sweep at 12 bits (VCROT, VROTA, VROTK every index) | 3.47 units of 2^-11, 0.50 of its bound | within the bound | `make test` (unit-cordic_small) |
 | Hyperbolic and linear functions, VLN and VEXP, worst error as a fraction of the specification's bound for each | VHROT 0.44, VHVEC 0.50, VLROT 0.95, VLVEC 0.51, VLN 0.85, VEXP 0.42 | at most 1 | `make test` (unit-cordic) |
-| Trap points, each resumed to the image of the uninterrupted run | 4,594 over 38 top-level cases (protection, binary32, watchpoint, interrupt, halt, abort) | at least 300 | `make test` (trap_*, fp_trap_* and trap_levels cases) |
-| Accumulators compared in all 80 bits against the model, by a probe after an abort at the trap point | 4,170 trap points and 1,059 run ends | every trap point | `make test` (trap cases) |
-| Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case | 19 cycles | at most 32 | `make test` (trap_* and fp_trap_* cases; an assertion in nvp_trap_ctrl also bounds it) |
+| Trap points, each resumed to the image of the uninterrupted run | 4,780 over 39 top-level cases (protection, binary32, watchpoint, interrupt, halt, abort) | at least 300 | `make test` (trap_*, fp_trap_* and trap_levels cases) |
+| Accumulators compared in all 80 bits against the model, by three readouts at n = 0, 31 and 48 at the end of each run and after an abort at the trap point | 4,329 trap points and 1,113 run ends | every trap point | `make test` (trap cases) |
+| Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case | 20 cycles | at most 32 | `make test` (trap_* and fp_trap_* cases; an assertion in nvp_trap_ctrl also bounds it) |
 | AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
 | AXI4 random traffic at the top level, every R beat and B against a byte memory model | 3,600 write and 3,648 read bursts (121,282 W and 137,585 R beats), no mismatch | no mismatch | `make test` (top-level cases axi_random_1 to _3) |
 | AXI4 refused bursts (FIXED over 16 beats included) and exclusive accesses | 9,733 refused beats and 5,131 SLVERR responses, no write reaching the TCM from a refused beat, exclusive accesses answered OKAY | as the specification states | `make test` (top-level case axi_errors) |
-| AXI4 reset in mid-burst | 10 resets, no ready or valid during reset, AW and AR taken in the first cycle after each | as the specification states | `make test` (top-level case axi_reset) |
+| AXI4 INCR bursts whose address carries out of 32 bits | 8 bursts written and read, 550 beats after the carry, each SLVERR with no write and RDATA 0, the bottom of the TCM unchanged | as the specification states | `make test` (axi_incr_carry) |
+| Reset edges at the top level, every port offered a transfer from inside the reset | command, APB access phase, AW and AR complete at edge 4 of the specification's count and the first W beat at edge 5, none earlier; 10 resets in mid-burst and 6 resets of the unit alone at an idle AXI port | as the specification states | `make test` (reset_first, reset_mid, reset_mid_fir, trap_reset, axi_reset, axi_reset_idle) |
 | AXI4 burst rates at the top level | one beat per cycle from the fifth beat on for every size and burst type alone; back-to-back bursts of 1, 2, 4 and 16 beats at consecutive addresses move 128 beats of 8 bytes in 128 cycles (writes) and 128 to 130 (reads); a read and a write of 256 beats together move beats 8 to 255 in 278 and 308 cycles | one beat per cycle alone, at least one every two cycles together | `make test` (top-level case axi_rates) |
+| Outputs that follow an input in the same cycle, every cycle of every top-level case with the inputs inverted in four sets | only prdata_o and pslverr_o, on the APB inputs the specification lists; every ready from a flop | as the specification's table under "Port timing" | `make test` (all top-level cases), `make elab` (netlist check) |
+| Load and store rates of strided and indexed groups | strides of 1 and 3 words at 1.000 cycles a group, 2 at 1.337, 4 at 2.663, 8 at 5.330, 16 and 64 at 12.03 (figures 1, 4/3, 8/3, 16/3 and 12), random indices within 0.2% of the figure, loads and stores alike | the rates of the specification | `make test` (lsu_rates, lsu_store_hold) |
 | DMA beside a running kernel on the same buffers, handed over by STATUS.IDLE | 3 FIR and 4 biquad blocks, 114,688 output bytes read over AXI, all equal to the model | bit-exact | `make test` (fir_double_buffer, biquad_double_buffer) |
 | AXI4 and core accesses meeting on the same words | 1,536 loaded elements, 9,858 AXI-read words of core stores, 810 words written by both, each within the outcomes the specification allows | no other outcome | `make test` (axi_core_words_1 to _3) |
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,506 elements, no mismatch | bit-exact | `make test` (unit-fma) |
-| Unit, top-level, model and accuracy tests | 139 passed, 0 failed, no known failures | all pass | `make test` |
+| Unit, top-level, model and accuracy tests | 147 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
+| Formal checks of the two-lane harness (issue, register file and trap) | tag order proved for every depth by abc pdr; read order at depth 8, writes, squash and abort at depth 10, element and group order at 8, the invariants that tie units and collectors to the records at 6; the same properties in 200,000 random cycles in Verilator | the first two invariants of the requirements proved for every depth (missed, see the known issues) | `make formal` |
 | Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), per unit against the budgets of the architecture | 938,252 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 213,985 (250,000), nvp_mac 152,405 (160,000), nvp_fma 139,083 (150,000), nvp_lsu 130,570 (120,000, missed), nvp_perm 70,035 (90,000), nvp_vrf 66,784 (70,000), nvp_issue 51,752 (70,000), nvp_tcm 46,074, nvp_loop 34,890, nvp_cmdq 17,834, nvp_trap 11,006 and nvp_count 3,771 (113,575 together, 120,000) | every unit within its budget | `make synth` |
 | Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +0.63 ns, from the first to the second iteration stage of each rotator, after gain buffering and with no wires | 0 ns or more | `make synth` |
-| Coverage of the shipped RTL over the unit and top-level tests | 99.1% of lines and 99.1% of branches, every unit at least 96%; 108 of 109 design cover points and all 237 functional bins hit (DrainDropped in nvp_perm missed); 30 exclusions | 90% per unit, every point hit | `make coverage` |
+| Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (796 of 802) and 99.1% of branches (1,130 of 1,140); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.4%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.2%, nvp_trap 100/98.8%, nvp_vrf 100/100%, packages 100/92.9%; all 111 design cover points and all 237 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
 | Layout of nvp_count alone at 64 MHz | 4,588 cells, 58,302 um2 at 49% utilization; setup +7.23 ns slow and +9.78 ns fast, hold +0.53 ns slow and +0.11 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_count` |
+| Layout of nvp_trap alone at 64 MHz | 13,088 cells, 163,174 um2 at 47% utilization; setup +2.241 ns slow and +6.209 ns fast, hold +0.381 ns slow and +0.102 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_trap` |
+| Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist synthesized before the signed readout shift and the flop readies) | every control output low during reset and known after it | every control output known | `make gate-reset` |
+| FIR program on the same netlist, ports only, one sample of the 64-sample block | passed, 10,951 cycles in 37 minutes, the RTL run's cycle count and MAC use (92.1% by COUNT1 / COUNT0), every result and TCM word written equal to the model | bit-exact | `make gate-fir GATE_FIR_SAMPLES=1` |
 
 ## Known issues
 
@@ -170,50 +193,55 @@ built yet, or a weakness that is known.
   section "Area budget", after one rebuild that took it from 496,131. The
   queue of checked groups in nvp_lsu_check (35,673 cells) is the next
   candidate.
-- Layout: `make pnr` runs one unit at a time and has laid out nvp_count only
-  (below). The other units, and nvp_mac, nvp_fma, nvp_cordic, nvp_lsu, nvp_perm
-  and nvp_vrf at reduced size, have not been laid out, and the gate-level runs
-  of the synthesized netlist (the FIR case, and leaving reset from X in
-  Icarus) are not built.
+- The whole-design `make synth` figures were measured before the signed
+  readout shift and the flop readies. Alone, nvp_mac is 150,925 cells after
+  them (151,618 before), nvp_tcm 46,480 (46,384) and nvp_cmdq 17,941 (`make
+  synth UNIT=...`). The whole design has not been synthesized again.
+- Layout: `make pnr` runs one unit at a time and has laid out nvp_count and
+  nvp_trap (above). nvp_vrf at two lanes failed twice in global routing: at
+  40% utilization the router stopped on GRT-0183 (heap underflow in its 3D
+  maze routing, a fault of this OpenROAD version, in the incremental route
+  after repair_design), and at 30% it ended with 4,440 overflows around the
+  eight register file macros. nvp_issue at two lanes is still 51,731 cells,
+  because its 16-entry window and 256 ready bits do not shrink with the
+  lanes, and nvp_loop is 35,845 cells. Both were stopped in detailed routing.
+  nvp_cmdq, nvp_tcm, and nvp_mac, nvp_fma, nvp_cordic, nvp_lsu and nvp_perm at
+  reduced size have not been laid out, so the layouts do not yet stand for
+  the design.
+- The gate-level FIR ran one sample of its 64-sample block on the
+  synthesized netlist, in which the outer loop never branches back. Icarus
+  runs about 1.6 cycles a second on the whole netlist while the MACs run, so
+  the whole block (155,083 cycles) would take about 25 hours. The gate-level
+  testbench sees the ports only, so commit tags, the state at each commit,
+  the register file and TCM words outside the program's writes are not
+  compared. The runs are zero-delay on the synthesis netlist, with no SDF, and
+  the Icarus build needs about 9 GB of memory.
 - `make synth` times the netlist before placement, with no wires, ideal
   clocks and the nets between units buffered by gain, so its +0.63 ns of setup
   slack (the first iteration stage of the rotators) is optimistic. Hold slack
   is -0.67 ns before the clock tree. The run takes about an hour, and the
   flow maps for area because ABC's speed script had not finished after more
   than an hour.
-- `.ci/run` takes about an hour, past the half hour it aims at. The mutants
-  and the top-level harness dominate: the harness, built with coverage, spends
-  over ten minutes in one compile of its construction code, and the trap cases
-  repeat every run once per trap point for the accumulator probes.
-- `make coverage` fails on one point, the cover property DrainDropped of
-  nvp_perm (a squash of an instruction whose outputs are draining), which no
-  test reaches yet, so coverage is not part of CI.
-- The equalizer kernel runs every product twice, because the readout only
-  shifts right and a Q2.30 coefficient times a Q31 sample lands at half the
-  weight of a Q31 product. It takes ten MACs per sample and section where five
-  would do with a readout that can shift left by one. Its high-shelf boost
-  stops at 3 dB to keep b0 and b1 inside Q2.30.
-- AXI4 slave: AWREADY and ARREADY depend on AWVALID and ARVALID through gates
-  alone, which the AXI4 protocol does not allow on a slave port (design
-  review 3-1). An INCR burst whose address wraps past 0xFFFFFFFF is served
-  into the bottom of the TCM from the wrap on (3-3). The assertion that a B
-  waits for its burst's entries cannot fail (3-4). The read side holds a read
-  back from every bank a waiting write needs, which costs rate only (3-6). A
-  reset of the unit alone at an idle AXI port is not a case of its own.
+- AXI4 slave: the read side holds a read back from every bank a waiting write
+  needs, which costs rate only (design review 3-6). The specification bounds
+  ARREADY (always high while at most one read burst is open) but does not
+  give it for every cycle.
 - Back-to-back bursts run at one beat per cycle only when each INCR burst
   continues at the next address. A read and a write of 256 beats together move
-  beats 8 to 255 in 278 and 308 cycles (251 before the slave took addresses
-  ahead), within the two cycles a beat that the specification allows.
+  beats 8 to 255 in 278 and 308 cycles, within the two cycles a beat that the
+  specification allows.
 - The specification's rules for several writes to one word and for the order
   in which AXI sees core stores are not tested beyond one AXI write per shared
   word (`axi_core_words_1` to `_3`). A read beside a write in flight to the
   same bytes may return the old or the new value, and the bytes of a write
   abandoned by reset are not compared.
-- Strided and indexed streams with several words in one bank, or with reads
-  for one lane in one half of the banks, can run below one group per cycle in
-  nvp_lsu. No test measures their rate. A load that may overlap a waiting
-  indexed store is held on a word-range compare, which can hold loads that do
-  not overlap.
+- A load or store group with all eight words in one bank waits for an empty
+  bank queue and leaves its bank idle for a cycle, so it takes 12 cycles where
+  about 10.7 would do. A load inside the word range of a waiting indexed store
+  is held even when it shares no word with it, and the range is taken before a
+  fault cuts the store's mask. `lsu_rates` bounds strided rates within one
+  group period and 4 cycles, looser than the specification's rule, because the
+  counter snapshots cannot time single groups.
 - After a squash, QUIESCENT can rise up to eight cycles after the rest has
   landed, while squashed load words leave their bank queues.
 - Around a reduction or a VMVS, nvp_perm leaves at least one idle write cycle
@@ -225,17 +253,28 @@ built yet, or a weakness that is known.
   starts afresh as at a resume, so the first command after an ABORT waits for
   older stores to land. A squashed slot revived by a new instruction after an
   ABORT (fixed) is shown only by `make formal`.
-- The formal checks of `make formal` are bounded at depth 8 or 10, except the
-  tag order, which is proved for every depth. The inductive invariants that
-  tie the collectors and units to the harness records are not written (see
-  the test plan, section "Formal"). The write task runs close to its 280 s
-  limit and fails by time-out on a loaded machine.
+- The formal checks of `make formal` are bounded (read and lanes at depth 8,
+  write, squash and abort at 10, the invariant task at 6), except the tag
+  order, which is proved for every depth. The invariants that tie the issue
+  window, unit queues, collectors, unit stand-ins and ready bits to the
+  harness records are written and hold in `formal-sim`, but their
+  k-induction without traps (task `induct`, outside `make formal`) stayed
+  undecided after 24 minutes with yices and 23 with bitwuzla, and with traps
+  it needs invariants of nvp_trap_ctrl that are not written (test plan,
+  section "Formal").
+- The top-level commit probe compares the low five of the six commit tag bits
+  and not the committed instruction word.
 - The trap cases time a fault entry from the trap controller's internal
   freeze signal. `trap_fir` and `trap_fir_piled` compare the accumulators at
   every fourth trap point only, and `trap_abort`, `trap_abort_queues` and
   `trap_reset` do not compare them.
+- The same-cycle check of the top-level harness inverts the inputs of a cycle
+  (all, or a random half) and so can miss a dependence that shows only at
+  other input values. `pprot_i` is tied to 0 in the harness.
 - The rotator accuracy bounds of the specification are an error budget from
   the arithmetic, not a proof. VLROT reaches 0.95 of its bound and VLN 0.85.
+  The equalizer's worst-error bound (20,176 LSB) is loose against the 818 LSB
+  seen.
 - Two lines of nvp_fma_round (case items of `rounds_up`) are counted as never
   run by Verilator although unit-fma checks all four roundings against
   SoftFloat. The functional cover groups take the rounding mode and loop
