@@ -85,14 +85,15 @@ and the PDK in `$PDK_ROOT`, and the gate-level targets the netlist that `make
 synth` writes. The whole-design `make synth` took 74 minutes, a unit alone
 takes seconds to minutes.
 
-Layout runs unit by unit, because the design is far past the 40,000 cells
-that one run routes in a session. nvp_count and nvp_trap were laid out at full
-size (the table below). The plan is to lay out nvp_cmdq, nvp_loop and nvp_tcm
-at full size and the lane-parallel units (nvp_mac, nvp_fma, nvp_cordic,
-nvp_perm, nvp_lsu, nvp_vrf) at two lanes, where each lane's datapath is the one
-the eight-lane build repeats, so that its paths and its routing density stand
-for the full unit. Most of these have not been laid out yet (see the known
-issues).
+Layout runs unit by unit, because the design (about 940,000 cells) is far
+past the 40,000 cells up to which one layout run is practical here. nvp_count
+and nvp_trap were laid out at full size (the table below). The plan is to lay
+out nvp_cmdq, nvp_loop and nvp_tcm at full size and the lane-parallel units
+(nvp_mac, nvp_fma, nvp_cordic, nvp_perm, nvp_lsu, nvp_vrf) at two lanes, where
+each lane's datapath is the one the eight-lane build repeats, so that its
+paths and routing density stand for the full unit. nvp_issue barely shrinks
+with the lanes and needs fewer registers instead. Most of these have not been
+laid out yet (see the known issues).
 
 ## Features that work
 
