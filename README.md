@@ -243,6 +243,10 @@ built yet, or a weakness that is known.
   fault cuts the store's mask. `lsu_rates` bounds strided rates within one
   group period and 4 cycles, looser than the specification's rule, because the
   counter snapshots cannot time single groups.
+- Small duplications in the ready flops: nvp_cmdq and nvp_cmdq_regs each keep
+  their own ready flop, which set at the same edge, and the AXI4 read side
+  builds the next-beat logic of its address generator that only the write
+  side's WREADY uses (about 100 cells).
 - After a squash, QUIESCENT can rise up to eight cycles after the rest has
   landed, while squashed load words leave their bank queues.
 - Around a reduction or a VMVS, nvp_perm leaves at least one idle write cycle
