@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <map>
 
 #include "Vtb_top.h"
 
@@ -177,7 +178,11 @@ Burst refused_burst(std::mt19937& random, bool write, const Mix& mix) {
 // Master
 
 Master::Master(TopBench& bench, uint32_t seed)
-    : bench_(bench), rng_(seed), memory_(kTcmBytes, 0), known_(kTcmBytes, 0) {
+    : bench_(bench),
+      rng_(seed),
+      memory_(kTcmBytes, 0),
+      known_(kTcmBytes, 0),
+      shared_(kTcmBytes, 0) {
   Vtb_top& dut = bench_.dut();
   dut.s_axi_awvalid_i = 0;
   dut.s_axi_wvalid_i = 0;
@@ -577,7 +582,7 @@ void Master::apply(const Write& write) {
     for (uint32_t lane = beat.low; lane <= beat.high; lane++) {
       if ((write.burst.strobe[n] >> lane) & 1) {
         memory_[beat.row + lane] = static_cast<uint8_t>(write.burst.data[n] >> (8 * lane));
-        known_[beat.row + lane] = 1;
+        known_[beat.row + lane] = !shared_[beat.row + lane];
       }
     }
   }
@@ -602,6 +607,7 @@ void Master::learn_backdoor(uint32_t low, uint32_t high) {
   for (uint32_t byte = low; byte < high; byte++) {
     memory_[byte] = static_cast<uint8_t>(bench_.tcm_read(byte / 4) >> (8 * (byte % 4)));
     known_[byte] = 1;
+    shared_[byte] = 0;
   }
 }
 
@@ -613,6 +619,7 @@ void Master::learn_model(uint32_t low, uint32_t high) {
   for (uint32_t byte = low; byte < high; byte++) {
     memory_[byte] = static_cast<uint8_t>(bench_.model()->tcm(byte / 4) >> (8 * (byte % 4)));
     known_[byte] = 1;
+    shared_[byte] = 0;
   }
 }
 
@@ -628,6 +635,11 @@ uint32_t Master::word(uint32_t word) const {
 
 void Master::forget(uint32_t low, uint32_t high) {
   std::fill(known_.begin() + low, known_.begin() + high, 0);
+}
+
+void Master::share(uint32_t low, uint32_t high) {
+  forget(low, high);
+  std::fill(shared_.begin() + low, shared_.begin() + high, 1);
 }
 
 bool Master::idle() const {
@@ -665,6 +677,33 @@ bool Master::finish(uint64_t limit) {
     }
   }
   return true;
+}
+
+std::vector<OpenByte> Master::open_write_bytes() const {
+  std::map<uint32_t, OpenByte> bytes;
+  for (const Write& write : writes_) {
+    if (!write.address_done || write.response_done) continue;
+    for (size_t n = 0; n < write.beats.size(); n++) {
+      const Beat& beat = write.beats[n];
+      if (!beat.served) continue;
+      for (uint32_t lane = beat.low; lane <= beat.high; lane++) {
+        const uint32_t addr = beat.row + lane;
+        auto found = bytes.find(addr);
+        if (found == bytes.end()) {
+          found = bytes.emplace(addr, OpenByte{addr, false, known_[addr] != 0, memory_[addr], {}})
+                      .first;
+        }
+        if (!((write.burst.strobe[n] >> lane) & 1)) continue;
+        found->second.strobed = true;
+        if (n < write.data_done) {
+          found->second.taken.push_back(static_cast<uint8_t>(write.burst.data[n] >> (8 * lane)));
+        }
+      }
+    }
+  }
+  std::vector<OpenByte> list;
+  for (auto& entry : bytes) list.push_back(std::move(entry.second));
+  return list;
 }
 
 // The bytes of an accepted write without its B are undefined after the reset

@@ -90,6 +90,15 @@ struct Stats {
   uint64_t most_writes_open = 0;  // AW handshake to B
 };
 
+// A byte addressed by an accepted write without its B, as a reset finds it
+struct OpenByte {
+  uint32_t addr;
+  bool strobed;                // some beat of the burst has its strobe set here
+  bool old_known;
+  uint8_t old;
+  std::vector<uint8_t> taken;  // values of the beats already taken on W
+};
+
 // Handshake log entry, for timing comparisons
 struct Handshake {
   uint64_t cycle;
@@ -118,6 +127,8 @@ class Master : public PortAgent {
   bool word_known(uint32_t word) const;
   uint32_t word(uint32_t word) const;
   void forget(uint32_t low, uint32_t high);
+  // Bytes the core writes too: unknown, also after AXI writes, until learned again
+  void share(uint32_t low, uint32_t high);
 
   // Runs until the sources run dry and nothing is queued or outstanding
   bool finish(uint64_t limit);
@@ -127,6 +138,8 @@ class Master : public PortAgent {
   // A burst past its first data beat and not finished
   bool write_open() const;
   bool read_open() const;
+  // Bytes of every served beat of the accepted writes without their B
+  std::vector<OpenByte> open_write_bytes() const;
   // Reset of the unit: every burst in progress is dropped and its bytes become unknown
   void abandon();
   // Reads [low, high) back in 256-beat bursts and checks every known byte
@@ -185,6 +198,7 @@ class Master : public PortAgent {
 
   std::vector<uint8_t> memory_;
   std::vector<uint8_t> known_;
+  std::vector<uint8_t> shared_;
 
   std::deque<Write> writes_;
   uint64_t next_seq_ = 0;
