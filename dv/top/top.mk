@@ -28,7 +28,8 @@ TOP_TESTS := fir biquad \
   trap_vmvs_interrupt trap_abort trap_abort_queues trap_reset \
   axi_random_1 axi_random_2 axi_random_3 axi_rates axi_attributes axi_errors axi_reset axi_incr_carry \
   fir_axi biquad_axi biquad_eq biquad_eq_axi permute_zip_odd fir_double_buffer biquad_double_buffer \
-  axi_core_words_1 axi_core_words_2 axi_core_words_3 loop_limits trap_levels \
+  axi_core_words_1 axi_core_words_2 axi_core_words_3 axi_core_words_4 axi_core_words_5 \
+  axi_core_words_6 axi_reset_bytes loop_limits trap_levels \
   trap_perm_drain lsu_rates lsu_store_hold
 
 # The longest cases start first, so that the parallel run ends with short ones
@@ -48,7 +49,8 @@ MODEL_UNITS_SRC := dv/model/nvp_model_fp.cpp dv/model/nvp_model_rot.cpp dv/model
   dv/programs/programs_spectral.cpp dv/programs/random_vector.cpp
 
 TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/top/top_host.cpp dv/top/top_traps.cpp dv/top/top_reset.cpp \
-  dv/top/top_axi.cpp dv/top/top_axi_cases.cpp dv/top/top_axi_words.cpp dv/top/top_flags.cpp \
+  dv/top/top_axi.cpp dv/top/top_axi_cases.cpp dv/top/top_axi_words.cpp dv/top/top_axi_order.cpp \
+  dv/top/top_flags.cpp \
   dv/top/top_biquad_eq.cpp dv/top/top_permute_zip.cpp dv/top/top_cover_cases.cpp dv/top/top_lsu_rates.cpp \
   dv/model/nvp_model.cpp dv/model/nvp_model_trap.cpp dv/programs/programs.cpp \
   dv/programs/random_program.cpp $(MODEL_UNITS_SRC)

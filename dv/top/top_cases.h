@@ -30,6 +30,7 @@ bool run_program(TopBench& bench, const nvp::Program& program, const Traffic& tr
 void add_trap_cases(std::map<std::string, Case>& all);
 void add_axi_cases(std::map<std::string, Case>& all);
 void add_axi_word_cases(std::map<std::string, Case>& all);
+void add_axi_order_cases(std::map<std::string, Case>& all);
 bool run_with_flag_reads(TopBench& bench, const nvp::Program& program, const Traffic& traffic,
                          uint32_t seed, const Options& options);
 

@@ -214,6 +214,7 @@ std::map<std::string, Case> cases() {
   add_trap_cases(all);
   add_axi_cases(all);
   add_axi_word_cases(all);
+  add_axi_order_cases(all);
 
   all["random"] = [](TopBench& bench, const Options& options) {
     return run_program(bench, nvp::random_program(options.seed, kRandomItems), Traffic{30, 40});
