@@ -208,6 +208,8 @@ trap_reset          Inside an interrupt entry and after a RESUME, with
 axi_reset           Ten resets of the unit and the master together in
                     mid-burst
 axi_reset_idle      Six resets of the unit alone at an idle AXI port
+axi_reset_bytes     Twelve resets of the unit and the master together with a
+                    write burst past its first beat
 =================== ============================================================
 
 Same-cycle paths
@@ -905,6 +907,12 @@ fir_double_buffer,    DMA and a running kernel taking turns on the same buffers,
 biquad_double_buffer  see "AXI4 and the core on the same words"
 axi_core_words_1      Random AXI bursts and core loads and stores meeting on the
 to _3                 same words, same section
+axi_core_words_4      Several core stores and several AXI beats on the same
+to _6                 words, with AXI reads and core loads beside them, same
+                      section
+axi_reset_bytes       Twelve resets with a write burst past its first beat, and
+                      every byte outside the abandoned beats compared at once,
+                      same section
 ===================== ============================================================
 
 AXI4 rates
@@ -1038,6 +1046,144 @@ unless some load met an AXI write to its word within 64 cycles, some AXI read
 met a store within 64 cycles of its commit, and some AXI write landed on a
 both-write word within 64 cycles after a store to it committed, which is the
 store buffer's drain. The counts go to ``build/top/results.txt``.
+
+Order of core stores and AXI beats
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases above give each shared word at most one AXI write. ``axi_core_words_4``
+to ``_6`` test the rules of "Concurrency" for words that several core stores and
+several AXI beats write, with AXI reads and core loads in between. They use
+0x6000 to 0x65FF in 48 blocks of 32 bytes: 16 blocks written by both, 8 by AXI
+alone, 12 stored by the core and read over AXI, and 12 that only the core
+touches and that feed the store data. The program is sent in 12 chunks of 40
+commands of the same kinds as above, and the stores go through six index
+registers, mostly into the blocks that AXI reads. After each chunk the host
+polls STATUS until QUIESCENT is set before it sends the next one. The AXI
+master meanwhile runs INCR, WRAP and FIXED bursts (up to eight beats) of every
+size, each inside one block, with random strobes.
+
+For every word the harness records its core stores in program order, with the
+cycle at which each command was sent and the cycle of the STATUS read that
+closed its chunk. It also records the word's AXI beats in order, each with the
+mask of its strobed bytes, its W handshake and the B of its burst. Two elements
+of one store on the same word count as two stores, the lower of which may never
+be seen. A state of the word is then three numbers: store i is the last core
+store that has landed, j beats had landed before it, and k beats have landed
+so far. The word holds store i with beats j+1 to k on top, and i = 0 stands for
+the value before the program. The records bound the three numbers as follows.
+
+=============================== ================================================
+Bound                           Taken from
+=============================== ================================================
+k, lowest                       Beats whose B came before the AR handshake, or
+                                for a load before its command was sent
+k, highest                      Beats given on W by the R handshake, or for a
+                                load by the STATUS read that closed its chunk
+i of an AXI read, lowest        Stores of every chunk closed before the AR
+                                handshake, and the store that an earlier AXI
+                                read of the word returned
+i of an AXI read, highest       Stores whose command was sent by the R
+                                handshake
+i of a load                     Exactly the stores before it in program order
+j, lowest                       Beats whose B came before store i was sent
+j, highest                      Beats given on W by the STATUS read that closed
+                                the chunk of store i
+=============================== ================================================
+
+The commit probe does not bound a load, because a load commits once its
+addresses pass their checks (architecture document, "Commit and the horizon")
+and may read the TCM later. For example, a load committed at cycle 5205 in
+``axi_core_words_4`` returned a word with a beat given at cycle 5212.
+
+Each word of every served R beat, under the lanes of the beat, must equal a
+state within these bounds, so a read that mixes the bytes of two versions
+fails. The lowest store the read allows then becomes the lower bound for the
+next AXI read of the word, and a read that allows only older stores fails as
+an older core value than an earlier read returned. Each sink element must
+equal a state within the load's bounds. At the end every word must hold its
+last core store with the AXI beats after j on top, for some j within its
+bounds, which is the rule for a word written by several of each. The model
+then takes the values the design chose, the region is read back over AXI and
+must match exactly, and the final image check follows.
+
+For words that only AXI writes, the harness also counts reads that can only be
+an older AXI version than an earlier read of the word returned. The
+specification states the order of reads for core values only, so this count
+does not fail the case. It was 0 in every run. Each case fails unless at least
+20 words got two or more stores and two or more beats, some word ended with
+AXI bytes over its last store, some AXI read met a store that had not been
+seen to land, some read was bounded by an earlier one, the reads beside an AXI
+write in flight saw both the old and the new value, and some load met an AXI
+beat in flight. The figures below come from ``make test-top`` on this tree.
+
+=============================================== ========= ========= =========
+Count                                           ``_4``    ``_5``    ``_6``
+=============================================== ========= ========= =========
+AXI-read words checked                          4,150     3,607     3,581
+of which beside a store not yet seen to land    2,627     1,829     1,744
+of which bounded by an earlier read             1,138     753       631
+of which beside an AXI write in flight, old     76        91        105
+of which beside an AXI write in flight, new     68        101       88
+Sink elements checked                           512       512       512
+of which beside an AXI write in flight          269       250       294
+Words with at least two stores and two beats    105       95        94
+core stores to each of those words, mean        43.5      32.7      35.7
+AXI beats to each of those words, mean          22.1      21.1      19.7
+of which ended with AXI bytes on top            32        30        46
+of which the records left one allowed value     57        54        41
+=============================================== ========= ========= =========
+
+Each check was shown to fail once, on a build of the harness with a wrong
+expectation put in on purpose. These are deliberate test bugs, never
+committed, and the design was not changed. Swapping the first and last store
+of every word breaks the end-of-run rule. Replaying the AXI reads newest first
+gives the harness the records of a design whose reads go back in time. The
+other three narrow a bound, so that a write in flight may not be seen, the
+stores of a chunk count as landed one chunk early, or a load must see one
+store fewer.
+
+=================================== ============================================
+Deliberate test bug                 What fired (errors in ``_4``, ``_5``, ``_6``)
+=================================== ============================================
+First and last store swapped        The end-of-run check (211, 179, 187)
+AXI reads replayed newest first     The earlier-read bound (2,485, 1,799, 1,755)
+No write in flight may be seen      The read check (69, 102, 89)
+Stores landed one chunk early       The read check (1,961, 1,235, 1,401)
+One store fewer before each load    The load check (223, 259, 182)
+=================================== ============================================
+
+Writes abandoned by reset
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification leaves the bytes of a write burst abandoned by reset
+undefined. It does not say which bytes those are, so ``axi_reset_bytes`` takes
+every byte that a served beat of an accepted burst without its B addresses,
+whatever the strobes, and checks that every other byte is intact. The case
+seeds the whole TCM, runs random traffic in 0x1B000 to 0x1FFFF, above the
+probe's own write, and resets the unit and the master twelve times, each while
+a write burst has taken at least one beat and has no B. After the release and
+the probe program, and before any later write can cover them, the region is
+read back over AXI and compared byte by byte, and the whole TCM is compared
+through the RAM arrays. The abandoned bytes are then counted by what they hold
+and taken into the master's image as the reset left them. The case fails
+unless at least half of the resets hit a write in mid-burst and the abandoned
+bytes showed both old values and values of taken beats.
+
+=================================================== ==========
+Count (``axi_reset_bytes``)                         Bytes
+=================================================== ==========
+Bytes under the beats of abandoned bursts           9,436
+with every strobe low                               2,332
+with every strobe low, changed                      0
+strobed, holding their old value                    4,483
+strobed, holding the value of a beat taken on W     2,621
+strobed, holding any other value                    0
+=================================================== ==========
+
+Two deliberate test bugs showed that the byte check fails: a byte just past
+the abandoned beats flipped through the RAM array after the release (the AXI
+read-back and then the array comparison fired), and a master that keeps the
+old values of the abandoned bytes (2,588 errors, from the array comparison).
 
 Port paths and reset net
 ------------------------
