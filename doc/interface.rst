@@ -1311,7 +1311,9 @@ steady state each still moves at least one beat every two cycles.
 Reset. While the internal reset is asserted every AXI ready and valid output is
 low. A reset abandons every open burst, including those whose address was
 accepted but whose data has not started: no further R or B beat comes for any
-of them, and the bytes of an abandoned write burst are undefined. The AXI4
+of them. A byte that an abandoned write burst would write with its strobe set
+holds either its value from before the burst or the value of a beat for it that
+was taken before the reset, and every other byte is unchanged. The AXI4
 protocol does not let a master withdraw a transfer it has offered, so the
 unit's reset may be asserted alone only while the port is idle (no burst open
 and no valid high). In mid-traffic the DMA master must be reset together with
@@ -1468,9 +1470,10 @@ Concurrency
   beats, so a word written by several of each ends as its last core store
   with the strobed bytes of every AXI beat that landed after that store on
   top. An AXI read never returns an older core value of a word than an
-  earlier AXI read of it did.
+  earlier AXI read of it did, nor an older value that AXI wrote.
 - Two elements of one store that address the same word leave the higher
-  element in it, as stated under "Memory order".
+  element in it, as stated under "Memory order". An AXI read between the two
+  writes may return the lower element.
 - An AXI read and an AXI write to the same address, both in progress, are
   ordered freely. The master orders them by waiting for the write response.
 - APB writes to MODE, FLAGS, PROTn and WATCHn are refused while running, so

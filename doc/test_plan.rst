@@ -1106,10 +1106,8 @@ bounds, which is the rule for a word written by several of each. The model
 then takes the values the design chose, the region is read back over AXI and
 must match exactly, and the final image check follows.
 
-For words that only AXI writes, the harness also counts reads that can only be
-an older AXI version than an earlier read of the word returned. The
-specification states the order of reads for core values only, so this count
-does not fail the case. It was 0 in every run. Each case fails unless at least
+For words that only AXI writes, a read that can only be an older AXI version
+than an earlier read of the word returned fails too. Each case fails unless at least
 20 words got two or more stores and two or more beats, some word ended with
 AXI bytes over its last store, some AXI read met a store that had not been
 seen to land, some read was bounded by an earlier one, the reads beside an AXI
@@ -1155,19 +1153,22 @@ One store fewer before each load    The load check (223, 259, 182)
 Writes abandoned by reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The specification leaves the bytes of a write burst abandoned by reset
-undefined. It does not say which bytes those are, so ``axi_reset_bytes`` takes
-every byte that a served beat of an accepted burst without its B addresses,
-whatever the strobes, and checks that every other byte is intact. The case
+A strobed byte of a write burst abandoned by reset may hold its old value or
+the value of a beat taken for it before the reset, and every other byte keeps
+its value. ``axi_reset_bytes`` takes every byte that a served beat of an
+accepted burst without its B addresses, whatever the strobes, and checks that
+every byte outside them is intact. The case
 seeds the whole TCM, runs random traffic in 0x1B000 to 0x1FFFF, above the
 probe's own write, and resets the unit and the master twelve times, each while
 a write burst has taken at least one beat and has no B. After the release and
 the probe program, and before any later write can cover them, the region is
 read back over AXI and compared byte by byte, and the whole TCM is compared
-through the RAM arrays. The abandoned bytes are then counted by what they hold
-and taken into the master's image as the reset left them. The case fails
-unless at least half of the resets hit a write in mid-burst and the abandoned
-bytes showed both old values and values of taken beats.
+through the RAM arrays. Each abandoned byte is then checked and counted by
+what it holds (a strobe-low byte that changed, or a strobed byte with a value
+that no taken beat gave, fails) and taken into the master's image as the reset
+left it. The case also fails unless at least half of the resets hit a write in
+mid-burst and the abandoned bytes showed both old values and values of taken
+beats.
 
 =================================================== ==========
 Count (``axi_reset_bytes``)                         Bytes

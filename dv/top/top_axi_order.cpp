@@ -649,13 +649,15 @@ bool store_order(TopBench& bench, const Options& options, uint32_t seed) {
       (old ? counts.reads_saw_old : counts.reads_saw_new)++;
     }
 
-    // Not a rule of the specification for AXI values, so counted only
+    // Words only AXI writes never go back either
     if (order.stores.empty()) {
       const std::vector<size_t> tops =
           order.beat_versions(beat_low, beat_high, read.mask, read.seen);
       const auto newer = std::lower_bound(tops.begin(), tops.end(), beat_floor[read.word]);
       if (newer == tops.end()) {
         counts.axi_versions_back++;
+        bench.fail("AXI read of word " + std::to_string(read.word) +
+                   " returned an older AXI value than an earlier read of it");
       } else {
         beat_floor[read.word] = *newer;
       }
@@ -764,7 +766,8 @@ bool store_order(TopBench& bench, const Options& options, uint32_t seed) {
 // Random traffic in the top 20 KiB of the DMA region, clear of the probe's own write, and a
 // reset with at least one write burst past its first beat. Every byte outside the beats of the
 // abandoned bursts must be as the master left it, both over AXI and in the RAM arrays, before
-// any later write can cover it. The abandoned bytes are undefined and only counted.
+// any later write can cover it. A strobed byte under an abandoned beat may hold its old value or
+// that of a beat taken before the reset, and a strobe-low byte keeps its old value.
 
 constexpr int kResets = 12;
 constexpr uint32_t kResetLow = 0x1B000;
@@ -841,6 +844,11 @@ bool reset_bytes(TopBench& bench, const Options& options) {
   if (2 * in_burst < kResets) {
     bench.fail("only " + std::to_string(in_burst) + " of the resets hit a write burst past its "
                "first beat");
+  }
+  if (other != 0 || strobe_low_changed != 0) {
+    bench.fail(std::to_string(other) + " strobed bytes under abandoned beats held a value no "
+               "taken beat gave, and " + std::to_string(strobe_low_changed) +
+               " strobe-low bytes changed");
   }
   if (kept_old == 0 || took_beat == 0) {
     bench.fail("the abandoned bytes never showed both their old value and a taken beat's");
