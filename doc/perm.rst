@@ -325,10 +325,19 @@ last input when no grant or horizon stall comes in between.
 Area
 ----
 
-``make synth UNIT=nvp_perm`` counts 61,699 cells (3,616 of them flops):
-34,613 in nvp_perm_buffer, 14,896 in nvp_perm_reduce and 12,190 in the rest of
+``make synth UNIT=nvp_perm`` counts 61,568 cells (3,616 of them flops):
+34,613 in nvp_perm_buffer, 14,765 in nvp_perm_reduce and 12,190 in the rest of
 the unit. The buffer's 2,048 data flops and the crossbar make up most of
 nvp_perm_buffer.
+
+For layout the unit can also be built with ``Lanes`` set to 2 or 4. A
+register is then eight groups of ``Lanes`` elements, and the buffer, crossbar
+and reduction tree shrink to match. Only the eight-lane build is specified and
+tested, and at fewer lanes a slide amount, butterfly distance, element index
+or VL past the smaller register just follows the same index arithmetic. At
+two lanes, ``make synth UNIT=nvp_perm NVP_PARAMS="Lanes 2"`` counts 16,320
+cells (1,562 of them flops), 5,090 in nvp_perm_buffer and 3,928 in
+nvp_perm_reduce.
 
 Limitations
 -----------

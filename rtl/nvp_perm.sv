@@ -1,12 +1,13 @@
 // Permute unit: slides, reductions, interleave, butterfly exchange and moves.
 //
 // Input groups arrive in group order, and the elements that some output will
-// read wait in a 64-entry staging buffer until that output has read them. Every
-// cycle we pick the lowest pending output whose inputs are in and gather it
-// through the buffer's crossbar for the register write. An instruction whose
-// inputs are all in can hand its remaining outputs to a drain that goes first,
-// so that the next instruction's groups come in meanwhile. VMVS writes no
-// register, and its element waits in a value queue for its commit.
+// read wait in a staging buffer of one register (64 entries at eight lanes)
+// until that output has read them. Every cycle we pick the lowest pending
+// output whose inputs are in and gather it through the buffer's crossbar for
+// the register write. An instruction whose inputs are all in can hand its
+// remaining outputs to a drain that goes first, so that the next
+// instruction's groups come in meanwhile. VMVS writes no register, and its
+// element waits in a value queue for its commit.
 `include "nvp_assert.svh"
 
 module nvp_perm
@@ -56,6 +57,11 @@ module nvp_perm
   localparam int unsigned CountW = NVP_GROUP_W + 1;
   localparam int unsigned ValueDepth = NVP_RESULT_SLOTS;
 
+  // A register is NVP_GROUPS groups of Lanes elements
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned ElemW = NVP_GROUP_W + LaneW;
+  localparam int unsigned IndexW = ElemW + 1;
+
   // A group issued in the squash cycle reaches us two cycles later. Once
   // that has passed and no group is offered, the operand collector holds no
   // group of a squashed instruction.
@@ -67,13 +73,13 @@ module nvp_perm
     nvp_tag_t tag;
     logic [NVP_VREG_W-1:0] vreg;
     logic [NVP_GROUP_W-1:0] group;
-    logic [NVP_LANES-1:0] mask;
+    logic [Lanes-1:0] mask;
     logic last;
     logic sat;
   } write_t;
 
-  if (Lanes != NVP_LANES) begin : g_bad_lanes
-    $error("nvp_perm: the staging buffer is built for NVP_LANES lanes");
+  if (Lanes < 2 || Lanes > NVP_LANES || (Lanes & (Lanes - 1)) != 0) begin : g_bad_lanes
+    $error("nvp_perm: Lanes must be a power of two from 2 to NVP_LANES");
   end
 
   // Incoming group
@@ -89,10 +95,10 @@ module nvp_perm
   logic in_stale;
   logic in_buffered;
   logic in_pair;
-  logic [NVP_LANES-1:0] in_used_vs1;
-  logic [NVP_LANES-1:0] in_used_vs2;
-  logic [NVP_LANES-1:0] main_used;
-  logic [NVP_LANES-1:0][31:0] main_data;
+  logic [Lanes-1:0] in_used_vs1;
+  logic [Lanes-1:0] in_used_vs2;
+  logic [Lanes-1:0] main_used;
+  logic [Lanes-1:0][31:0] main_data;
   logic room;
   logic accept;
   logic keep;
@@ -122,9 +128,9 @@ module nvp_perm
 
   // Staging buffer
   logic buffer_write;
-  logic [NVP_LANES-1:0] buffer_read;
-  logic [NVP_LANES-1:0][NVP_PERM_INDEX_W-1:0] buffer_index;
-  logic [NVP_LANES-1:0][31:0] buffer_data;
+  logic [Lanes-1:0] buffer_read;
+  logic [Lanes-1:0][IndexW-1:0] buffer_index;
+  logic [Lanes-1:0][31:0] buffer_data;
   logic buffer_empty;
 
   // Reduction
@@ -146,15 +152,15 @@ module nvp_perm
   logic pick;
   logic pick_second;
   logic [NVP_GROUP_W-1:0] pick_group;
-  nvp_perm_source_t [NVP_LANES-1:0] source;
-  logic [NVP_LANES-1:0][31:0] gathered;
+  nvp_perm_source_t [Lanes-1:0] source;
+  logic [Lanes-1:0][31:0] gathered;
   write_t pick_write;
 
   // Write stage
   logic write_valid_q;
   write_t write_q;
-  logic [NVP_LANES-1:0][31:0] write_data_q;
-  logic [NVP_LANES-1:0] write_keep;
+  logic [Lanes-1:0][31:0] write_data_q;
+  logic [Lanes-1:0] write_keep;
   logic may_write;
   logic write_leave;
   logic write_free;
@@ -204,14 +210,14 @@ module nvp_perm
     in_ins.last_mask = opnd_grp_i.disp.last_mask;
     in_ins.amount = (in_amount > opnd_grp_i.disp.mode.vl) ? opnd_grp_i.disp.mode.vl : in_amount;
     in_ins.distance = uop.imm[2:0];
-    in_ins.elem = uop.imm[NVP_ELEM_W-1:0];
+    in_ins.elem = NVP_ELEM_W'(uop.imm[ElemW-1:0]);
     in_ins.scalar = uop.scalar0;
   end
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       for (int g = 0; g < NVP_GROUPS; g++) begin
-        need_d[k*NVP_GROUPS+g] = nvp_perm_need(in_ins, k[0], NVP_GROUP_W'(g));
+        need_d[k*NVP_GROUPS+g] = nvp_perm_need(in_ins, k[0], NVP_GROUP_W'(g), LaneW);
         pending_init[k*NVP_GROUPS+g] = (CountW'(g) < opnd_grp_i.disp.groups) &&
                                        ((k == 0) ? uop.wr_vd : uop.wr_vd1);
       end
@@ -223,16 +229,18 @@ module nvp_perm
   assign in_pair = nvp_perm_paired(in_func);
 
   always_comb begin
-    for (int lane = 0; lane < NVP_LANES; lane++) begin
-      in_used_vs1[lane] = nvp_perm_used(in_ins, 1'b0, {opnd_grp_i.group, NVP_LANE_W'(lane)});
-      in_used_vs2[lane] = nvp_perm_used(in_ins, 1'b1, {opnd_grp_i.group, NVP_LANE_W'(lane)});
+    for (int lane = 0; lane < Lanes; lane++) begin
+      in_used_vs1[lane] = nvp_perm_used(in_ins, 1'b0,
+                                        NVP_ELEM_W'({opnd_grp_i.group, LaneW'(lane)}));
+      in_used_vs2[lane] = nvp_perm_used(in_ins, 1'b1,
+                                        NVP_ELEM_W'({opnd_grp_i.group, LaneW'(lane)}));
     end
   end
 
   // The main part of a group is VS1. An unpaired function keeps at most one of
   // VS1 and VS2 per lane, so its main part holds whichever is kept.
   always_comb begin
-    for (int lane = 0; lane < NVP_LANES; lane++) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
       if (in_pair) begin
         main_used[lane] = in_used_vs1[lane];
         main_data[lane] = opnd_data_i[0][lane];
@@ -274,14 +282,16 @@ module nvp_perm
   // Staging buffer
   assign buffer_write = keep && in_buffered;
 
-  nvp_perm_buffer u_buffer (
+  nvp_perm_buffer #(
+      .Lanes(Lanes)
+  ) u_buffer (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .write_i      (buffer_write),
       .pair_i       (in_pair),
       .group_i      (opnd_grp_i.group),
       .part_used_i  ({in_used_vs2, main_used}),
-      .part_data_i  ({opnd_data_i[1][NVP_LANES-1:0], main_data}),
+      .part_data_i  ({opnd_data_i[1], main_data}),
       .room_o       (room),
       .hand_over_i  (hand_over),
       .flush_i      (drop_ins),
@@ -349,14 +359,16 @@ module nvp_perm
 
   assign reduce_valid = keep && nvp_perm_reduction(in_func);
 
-  nvp_perm_reduce u_reduce (
+  nvp_perm_reduce #(
+      .Lanes(Lanes)
+  ) u_reduce (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .valid_i    (reduce_valid),
       .first_i    (opnd_grp_i.first),
       .last_i     (opnd_grp_i.last),
-      .mask_i     (opnd_grp_i.mask),
-      .data_i     (opnd_data_i[0][NVP_LANES-1:0]),
+      .mask_i     (opnd_grp_i.mask[Lanes-1:0]),
+      .data_i     (opnd_data_i[0]),
       .op_i       (in_op),
       .q15_i      (uop.q15),
       .sat_i      (in_ins.sat),
@@ -397,9 +409,13 @@ module nvp_perm
   assign pick = pick_valid && write_free && !(pick_drain ? drop_drain : drop_ins);
 
   // Gather
-  for (genvar lane = 0; lane < NVP_LANES; lane++) begin : g_lane
-    assign source[lane] = nvp_perm_source(pick_ins, pick_second, {pick_group, NVP_LANE_W'(lane)});
-    assign buffer_index[lane] = source[lane].index;
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    assign source[lane] = nvp_perm_source(pick_ins, pick_second,
+                                          NVP_ELEM_W'({pick_group, LaneW'(lane)}));
+
+    // The source rule flags VS2 at bit NVP_ELEM_W at any lane count, so we
+    // move the flag down next to the element bits of a smaller register.
+    assign buffer_index[lane] = {source[lane].index[NVP_ELEM_W], source[lane].index[ElemW-1:0]};
     assign buffer_read[lane] = pick && pick_write.mask[lane] && source[lane].read;
 
     always_comb begin
@@ -420,7 +436,7 @@ module nvp_perm
     pick_write.vreg = pick_ins.vd + NVP_VREG_W'(pick_second);
     pick_write.group = pick_group;
     pick_write.mask = (count_t'(pick_group) == count_t'(pick_ins.groups - 1'b1)) ?
-        pick_ins.last_mask : '1;
+        pick_ins.last_mask[Lanes-1:0] : '1;
     pick_write.last = pick_drain ? (drain_pending_q & ~pick_onehot) == '0 :
         (pending_q & ~pick_onehot) == '0 && all_in;
     pick_write.sat = !pick_drain && nvp_perm_reduction(ins_q.func) && reduce_saturated;
@@ -430,7 +446,8 @@ module nvp_perm
   // The request goes out once the horizon allows it and stays until granted.
   // Lanes that a squash drops leave the mask, and an empty mask drops the group.
   assign may_write   = nvp_may_write(horizon_i, write_q.tag, write_q.group);
-  assign write_keep  = nvp_squash_mask(squash_i, write_q.tag, write_q.group, write_q.mask);
+  assign write_keep  = Lanes'(nvp_squash_mask(squash_i, write_q.tag, write_q.group,
+                                              NVP_LANES'(write_q.mask)));
   assign write_leave = write_valid_q && may_write && wr_gnt_i;
   assign write_free  = !write_valid_q || write_leave;
   assign write_done  = write_leave && write_q.last;
@@ -464,7 +481,7 @@ module nvp_perm
     wrreq_o.tag = write_q.tag;
     wrreq_o.vreg = write_q.vreg;
     wrreq_o.group = write_q.group;
-    wrreq_o.mask = write_q.mask;
+    wrreq_o.mask[Lanes-1:0] = write_q.mask;
   end
 
   assign wr_data_o = write_data_q;
@@ -476,11 +493,11 @@ module nvp_perm
   // down and the element's group last, which takes the instruction straight to
   // fully cleared.
   assign in_vmvs = in_func == NVP_PERM_VMVS;
-  assign in_elem_past_vl = {1'b0, uop.imm[NVP_ELEM_W-1:0]} >= opnd_grp_i.disp.mode.vl;
+  assign in_elem_past_vl = NVP_VL_W'(uop.imm[ElemW-1:0]) >= opnd_grp_i.disp.mode.vl;
   assign in_elem_group = in_elem_past_vl ? NVP_GROUP_W'(opnd_grp_i.disp.groups - 1'b1) :
-      uop.imm[NVP_ELEM_W-1:NVP_LANE_W];
+      uop.imm[ElemW-1:LaneW];
   assign value_push = keep && in_vmvs && (opnd_grp_i.group == in_elem_group);
-  assign value_in = in_elem_past_vl ? '0 : opnd_data_i[0][uop.imm[NVP_LANE_W-1:0]];
+  assign value_in = in_elem_past_vl ? '0 : opnd_data_i[0][uop.imm[LaneW-1:0]];
 
   always_comb begin
     if (clear_pos_q < count_t'(elem_group_q)) begin

@@ -1,14 +1,17 @@
-// Staging buffer of the permute unit: 64 entries in eight slots of one group,
-// and a crossbar that reads any eight of them. Even slots are written from one
-// bus and odd slots from the other, so every entry has a single source. A map
-// from source group to slot finds the elements again, and each entry stays
-// taken until the one output that reads it has been picked.
+// Staging buffer of the permute unit: eight slots of one group each (64
+// entries at eight lanes), and a crossbar that reads one entry per lane. Even
+// slots are written from one bus and odd slots from the other, so every entry
+// has a single source. A map from source group to slot finds the elements
+// again, and each entry stays taken until the one output that reads it has
+// been picked.
 `include "nvp_assert.svh"
 
 module nvp_perm_buffer
   import nvp_pkg::*;
   import nvp_perm_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NVP_LANES
+) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions sample rst_ni in their disable clause.
@@ -16,12 +19,12 @@ module nvp_perm_buffer
     /* verilator lint_on SYNCASYNCNET */
 
     // Part 0 is the main part of the group. Part 1 is VS2 of a paired function.
-    input  logic                                        write_i,
-    input  logic                                        pair_i,
-    input  logic [NVP_GROUP_W-1:0]                      group_i,
-    input  logic [            1:0][NVP_LANES-1:0]       part_used_i,
-    input  logic [            1:0][NVP_LANES-1:0][31:0] part_data_i,
-    output logic                                        room_o,
+    input  logic                                    write_i,
+    input  logic                                    pair_i,
+    input  logic [NVP_GROUP_W-1:0]                  group_i,
+    input  logic [            1:0][Lanes-1:0]       part_used_i,
+    input  logic [            1:0][Lanes-1:0][31:0] part_data_i,
+    output logic                                    room_o,
 
     // The instruction in the drain keeps its slots and its own map.
     input logic hand_over_i,
@@ -29,23 +32,25 @@ module nvp_perm_buffer
     input logic flush_drain_i,
     input logic read_drain_i,
 
-    input  logic [NVP_LANES-1:0]                       read_i,
-    input  logic [NVP_LANES-1:0][NVP_PERM_INDEX_W-1:0] index_i,
-    output logic [NVP_LANES-1:0][                31:0] data_o,
-    output logic                                       empty_o
+    input  logic [Lanes-1:0]                              read_i,
+    input  logic [Lanes-1:0][NVP_GROUP_W+$clog2(Lanes):0] index_i,
+    output logic [Lanes-1:0][                       31:0] data_o,
+    output logic                                          empty_o
 );
 
   localparam int unsigned Slots = NVP_PERM_SLOTS;
   localparam int unsigned SlotW = NVP_PERM_SLOT_W;
   localparam int unsigned Pairs = Slots / 2;
-  localparam int unsigned Entries = Slots * NVP_LANES;
-  localparam int unsigned EntryW = SlotW + NVP_LANE_W;
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned ElemW = NVP_GROUP_W + LaneW;
+  localparam int unsigned Entries = Slots * Lanes;
+  localparam int unsigned EntryW = SlotW + LaneW;
 
   typedef logic [SlotW-1:0] slot_t;
 
-  logic [Slots-1:0][NVP_LANES-1:0][31:0] entry_q;
+  logic [Slots-1:0][Lanes-1:0][31:0] entry_q;
   logic [Entries-1:0][31:0] entry_flat;
-  logic [Slots-1:0][NVP_LANES-1:0] taken_q;
+  logic [Slots-1:0][Lanes-1:0] taken_q;
   slot_t [1:0][NVP_GROUPS-1:0] map_q;
   slot_t [1:0][NVP_GROUPS-1:0] drain_map_q;
   logic [Slots-1:0] drain_slot_q;
@@ -59,9 +64,9 @@ module nvp_perm_buffer
   logic swap;
   logic unpaired_side;
   logic [1:0] side_write;
-  logic [1:0][NVP_LANES-1:0] side_used;
-  logic [1:0][NVP_LANES-1:0][31:0] side_data;
-  logic [NVP_LANES-1:0][EntryW-1:0] entry;
+  logic [1:0][Lanes-1:0] side_used;
+  logic [1:0][Lanes-1:0][31:0] side_data;
+  logic [Lanes-1:0][EntryW-1:0] entry;
   logic [Entries-1:0] released;
 
   // Free slots, even ones on side 0 and odd ones on side 1
@@ -113,10 +118,9 @@ module nvp_perm_buffer
 
   always_comb begin
     released = '0;
-    for (int lane = 0; lane < NVP_LANES; lane++) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
       entry[lane] = {
-        read_map[index_i[lane][NVP_ELEM_W]][index_i[lane][NVP_ELEM_W-1:NVP_LANE_W]],
-        index_i[lane][NVP_LANE_W-1:0]
+        read_map[index_i[lane][ElemW]][index_i[lane][ElemW-1:LaneW]], index_i[lane][LaneW-1:0]
       };
       if (read_i[lane]) released[entry[lane]] = 1'b1;
     end
@@ -142,7 +146,7 @@ module nvp_perm_buffer
         end else if (side_write[s%2] && side_slot[s%2] == slot_t'(s)) begin
           taken_q[s] <= side_used[s%2];
         end else begin
-          taken_q[s] <= taken_q[s] & ~released[s*NVP_LANES+:NVP_LANES];
+          taken_q[s] <= taken_q[s] & ~released[s*Lanes+:Lanes];
         end
         if (side_write[s%2] && side_slot[s%2] == slot_t'(s)) begin
           drain_slot_q[s] <= 1'b0;
@@ -175,7 +179,7 @@ module nvp_perm_buffer
   assign entry_flat = entry_q;
 
   always_comb begin
-    for (int lane = 0; lane < NVP_LANES; lane++) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
       data_o[lane] = entry_flat[entry[lane]];
     end
   end
@@ -186,11 +190,10 @@ module nvp_perm_buffer
   `NVP_ASSERT(WriteNotFlushed, !(write_i && flush_i))
   `NVP_ASSERT(DrainDroppedWithCurrent, !flush_drain_i || flush_i || (~free & ~drain_slot_q) == '0)
 
-  for (genvar lane = 0; lane < NVP_LANES; lane++) begin : g_check
-    `NVP_ASSERT(
-        ReadTaken,
-        !read_i[lane] || taken_q[entry[lane][EntryW-1:NVP_LANE_W]][entry[lane][NVP_LANE_W-1:0]])
-    for (genvar other = lane + 1; other < NVP_LANES; other++) begin : g_other
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_check
+    `NVP_ASSERT(ReadTaken,
+                !read_i[lane] || taken_q[entry[lane][EntryW-1:LaneW]][entry[lane][LaneW-1:0]])
+    for (genvar other = lane + 1; other < Lanes; other++) begin : g_other
       `NVP_ASSERT(ReadOnce, !(read_i[lane] && read_i[other]) || entry[lane] != entry[other])
     end
   end

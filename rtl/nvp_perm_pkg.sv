@@ -72,13 +72,16 @@ package nvp_perm_pkg;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The two index rules read only the fields of the instruction they need.
+  // The index rules read only the fields of the instruction they need. The
+  // need rule takes the lane width of the unit as a constant, since a group
+  // holds that many elements.
 
   // Highest input group that output group group of VD (second clear) or VD+1
   // (second set) needs. It is never below the output group itself, so an
   // output is written only after its destination group has issued.
   function automatic logic [NVP_GROUP_W-1:0] nvp_perm_need(nvp_perm_ins_t ins, logic second,
-                                                           logic [NVP_GROUP_W-1:0] group);
+                                                           logic [NVP_GROUP_W-1:0] group,
+                                                           int unsigned lane_w);
     logic [7:0] vl;
     logic [7:0] amount;
     logic [7:0] low;
@@ -92,8 +95,8 @@ package nvp_perm_pkg;
 
     vl = 8'(ins.vl);
     amount = 8'(ins.amount);
-    low = {2'b00, group, 3'b000};
-    high = low + 8'd7;
+    low = 8'(group) << lane_w;
+    high = low + ((8'd1 << lane_w) - 8'd1);
     last = vl - 8'd1;
     if (high > last) high = last;
     top = NVP_GROUP_W'(ins.groups - 1'b1);
@@ -104,32 +107,32 @@ package nvp_perm_pkg;
       NVP_PERM_VSLUP: begin
         if (low < amount) begin
           fill = (high < amount) ? high : amount - 8'd1;
-          need = NVP_GROUP_W'((vl - amount + fill) >> 3);
+          need = NVP_GROUP_W'((vl - amount + fill) >> lane_w);
         end
       end
       NVP_PERM_VSLDN: begin
         reach = high + amount;
         if (reach > last) reach = last;
-        need = NVP_GROUP_W'(reach >> 3);
+        need = NVP_GROUP_W'(reach >> lane_w);
       end
       NVP_PERM_VZIP: begin
         reach = high + (second ? vl : 8'd0);
-        need  = NVP_GROUP_W'(reach >> 4);
+        need  = NVP_GROUP_W'(reach >> (lane_w + 1));
       end
       NVP_PERM_VUNZIP: begin
         reach = {high[6:0], second};
         if (reach < vl) begin
-          need = NVP_GROUP_W'(reach >> 3);
+          need = NVP_GROUP_W'(reach >> lane_w);
         end else if ({low[6:0], second} < vl) begin
           need = top;
         end else begin
-          need = NVP_GROUP_W'((reach - vl) >> 3);
+          need = NVP_GROUP_W'((reach - vl) >> lane_w);
         end
       end
       NVP_PERM_VBFLY: begin
-        if (second && ins.distance >= 3'd3 && (low & stride) == '0) begin
+        if (second && ins.distance >= 3'(lane_w) && (low & stride) == '0) begin
           reach = low + stride;
-          need  = (reach > last) ? top : NVP_GROUP_W'(reach >> 3);
+          need  = (reach > last) ? top : NVP_GROUP_W'(reach >> lane_w);
         end
       end
       NVP_PERM_VREDSUM, NVP_PERM_VREDMAX, NVP_PERM_VREDMIN: need = top;

@@ -3,13 +3,16 @@
 // stage folds it into the running value. Each stage has one adder or
 // comparator in its path, because the whole tree and a 40-bit carry do not fit
 // one cycle. The result is saturated or wrapped to 32 bits (or two Q15 halves)
-// on its way out.
+// on its way out. With fewer than eight lanes the upper tree stages pass their
+// one value on, so the latency stays the same.
 `include "nvp_assert.svh"
 
 module nvp_perm_reduce
   import nvp_pkg::*;
   import nvp_perm_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NVP_LANES
+) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions sample rst_ni in their disable clause.
@@ -19,8 +22,8 @@ module nvp_perm_reduce
     input logic                                valid_i,
     input logic                                first_i,
     input logic                                last_i,
-    input logic          [NVP_LANES-1:0]       mask_i,
-    input logic          [NVP_LANES-1:0][31:0] data_i,
+    input logic          [    Lanes-1:0]       mask_i,
+    input logic          [    Lanes-1:0][31:0] data_i,
     input nvp_perm_red_e                       op_i,
     input logic                                q15_i,
     input logic                                sat_i,
@@ -32,17 +35,19 @@ module nvp_perm_reduce
     output logic        busy_o
 );
 
-  localparam int unsigned Level1 = NVP_LANES / 2;
-  localparam int unsigned Level2 = NVP_LANES / 4;
+  localparam int unsigned Level1 = Lanes / 2;
+  localparam int unsigned Level2 = (Lanes >= 4) ? Lanes / 4 : 1;
 
   typedef logic signed [NVP_PERM_WIDE_W-1:0] wide_t;
   typedef logic signed [NVP_PERM_NARROW_W-1:0] narrow_t;
 
   // Stage state
-  nvp_perm_value_t [NVP_LANES-1:0] lane_value;
+  nvp_perm_value_t [Lanes-1:0] lane_value;
   nvp_perm_value_t [Level1-1:0] level1_d;
   nvp_perm_value_t [Level1-1:0] level1_q;
+  nvp_perm_value_t [Level2-1:0] level2_d;
   nvp_perm_value_t [Level2-1:0] level2_q;
+  nvp_perm_value_t level3_d;
   nvp_perm_value_t level3_q;
   nvp_perm_value_t total_q;
   logic [2:0] valid_q;
@@ -92,7 +97,7 @@ module nvp_perm_reduce
 
   // Lane values
   always_comb begin
-    for (int lane = 0; lane < NVP_LANES; lane++) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
       if (!mask_i[lane]) begin
         lane_value[lane] = identity(op_i);
       end else if (q15_i) begin
@@ -106,6 +111,23 @@ module nvp_perm_reduce
     for (int k = 0; k < Level1; k++) begin
       level1_d[k] = combine(lane_value[2*k], lane_value[2*k+1], op_i);
     end
+  end
+
+  // Upper tree stages
+  if (Lanes >= 4) begin : g_level2
+    always_comb begin
+      for (int k = 0; k < Level2; k++) begin
+        level2_d[k] = combine(level1_q[2*k], level1_q[2*k+1], op_q);
+      end
+    end
+  end else begin : g_level2_pass
+    assign level2_d = level1_q;
+  end
+
+  if (Lanes >= 8) begin : g_level3
+    assign level3_d = combine(level2_q[0], level2_q[1], op_q);
+  end else begin : g_level3_pass
+    assign level3_d = level2_q[0];
   end
 
   // Tree and running value
@@ -142,12 +164,10 @@ module nvp_perm_reduce
       level1_q <= level1_d;
     end
     if (valid_q[0]) begin
-      for (int k = 0; k < Level2; k++) begin
-        level2_q[k] <= combine(level1_q[2*k], level1_q[2*k+1], op_q);
-      end
+      level2_q <= level2_d;
     end
     if (valid_q[1]) begin
-      level3_q <= combine(level2_q[0], level2_q[1], op_q);
+      level3_q <= level3_d;
     end
     if (valid_q[2]) begin
       total_q <= first_q[2] ? level3_q : combine(total_q, level3_q, op_q);
