@@ -21,11 +21,11 @@ nvp_cmdq_regs.sv     APB completer, register map, interrupt and request pulses
 Command FIFO
 ------------
 
-A command is taken whenever the FIFO has a free entry. ``cmd_ready_o`` is a
-ready flop ANDed with "not full". The internal reset clears the flop and it
-sets at the first edge after the reset ends, so the first command is taken
-one edge later. The reset net itself reaches only flop clears. The FIFO has
-three pointers:
+A command is taken whenever the FIFO has a free entry. ``cmd_ready_o`` is the
+ready flop of the register file ANDed with "not full". The internal reset
+clears the flop and it sets at the first edge after the reset ends, so the
+first command is taken one edge later. The reset net itself reaches only flop
+clears. The FIFO has three pointers:
 
 ========== ===================================================================
 Pointer    Moves when
@@ -104,10 +104,9 @@ cycle is dropped for the same reason.
 Registers
 ---------
 
-Every APB access completes in its access phase. ``pready_o`` is a flop of its
-own that reset clears and that sets at the first edge after the reset ends, in
-the same way as the command ready. It is not gated with PSEL, because PREADY
-only counts in an access phase. A write counts only when ``pready_o`` is high,
+Every APB access completes in its access phase. ``pready_o`` is the ready flop
+that also gates ``cmd_ready_o`` (see "Command FIFO"). It is not gated with
+PSEL, because PREADY only counts in an access phase. A write counts only when ``pready_o`` is high,
 so an access phase that waits through the end of reset writes once. A write with any strobe low is refused with PSLVERR, and so
 is a write to MODE, FLAGS or a listed PROTn or WATCHn word while the unit runs
 (BUSY and neither halted nor trapped). A refused write changes nothing.

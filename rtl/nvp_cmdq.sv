@@ -101,21 +101,10 @@ module nvp_cmdq
   logic     [3:0] decode_error;
   logic     [3:0] error_set;
 
-  // Ready after reset
-  // The reset net only clears flops, so "not ready in reset" comes from this
-  // flop. It sets at the first edge after the internal reset ends, and the
-  // first transfer completes one edge later.
-  logic ready_q;
+  // Ready after reset, the PREADY flop of the register file
+  logic ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign cmd_ready_o = ready_q && !queue_full && !cmd_hold_i;
+  assign cmd_ready_o = ready && !queue_full && !cmd_hold_i;
   assign cmd_accept  = cmd_valid_i && cmd_ready_o;
   assign error_set   = cmd_accept ? decode_error : '0;
 
@@ -175,6 +164,7 @@ module nvp_cmdq
       .prdata_o       (prdata_o),
       .pready_o       (pready_o),
       .pslverr_o      (pslverr_o),
+      .ready_o        (ready),
       .irq_o          (irq_o),
       .queue_empty_i  (queue_empty),
       .error_set_i    (error_set),

@@ -27,6 +27,9 @@ module nvp_cmdq_regs
     output logic                      pready_o,
     output logic                      pslverr_o,
 
+    // ready after reset, for the command port too
+    output logic ready_o,
+
     output logic irq_o,
 
     // decode and queue
@@ -139,6 +142,7 @@ module nvp_cmdq_regs
   // Ready after reset
   // PREADY is this flop alone, since a completer's PREADY only counts in the
   // access phase. Taking it from a flop keeps the reset net out of the logic.
+  // The command port's ready uses the same flop.
   logic ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -163,6 +167,7 @@ module nvp_cmdq_regs
   assign write_ok = write_access && !refused;
 
   assign pready_o = ready_q;
+  assign ready_o = ready_q;
   assign pslverr_o = refused;
 
   // Read data
