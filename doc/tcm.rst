@@ -121,7 +121,9 @@ uses the plan strobe where the gate used the slot. The flop thus holds
 exactly what a gate on the current state would give, which the assertion
 ``WReadyAhead`` checks in every simulation, and W keeps one beat per cycle
 without a skid register. The first beat of a burst can be taken at the edge
-after its AW handshake at the earliest.
+after its AW handshake at the earliest. Only the write side needs the next
+beat, so the read side's generator is built with ``NextBeat`` cleared and
+leaves that logic out.
 
 Plan. The plan looks at the two runs of waiting entries, each oldest first.
 One side has priority and takes its run, and priority swaps at every slot.
@@ -245,7 +247,7 @@ handshake checks include the ready rules in cycles in which the valid is low.
 Timing
 ------
 
-``make synth UNIT=nvp_tcm`` gives 46,480 cells, 2,170 of them flops, beside
+``make synth UNIT=nvp_tcm`` gives 46,407 cells, 2,170 of them flops, beside
 the 32 macros. Most of the unit's cells are in ``nvp_tcm_axi``. Core read data leaves the
 unit late in the cycle, most of the delay being the macro's access time, so
 nvp_lsu has only part of the period for it.

@@ -6,14 +6,17 @@
 // above 8 bytes, the reserved burst type, a FIXED burst of more than 16 beats,
 // or a WRAP of the wrong length or alignment) marks every beat as an error,
 // and so does any beat whose address is at or above the end of the TCM or
-// follows a carry out of bit 31. Besides the current beat it shows the beat
-// it will hold after the edge, from which the write side sets its ready flop.
+// follows a carry out of bit 31. With NextBeat set it also shows the beat it
+// will hold after the edge, from which the write side sets its ready flop.
+// The read side has no use for it and leaves it out.
 `include "nvp_assert.svh"
 
 module nvp_tcm_axi_addr
   import nvp_pkg::*;
   import nvp_tcm_pkg::*;
-(
+#(
+    parameter bit NextBeat = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -151,12 +154,17 @@ module nvp_tcm_axi_addr
   endfunction
 
   assign beat_o = beat_of(addr_q, size_q, bad_burst_q || carried_q, count_q == len_q);
-  assign next_beat_o = beat_of(addr_d, size_d, bad_burst_d || carried_d, count_d == len_d);
+
+  if (NextBeat) begin : g_next_beat
+    assign next_beat_o = beat_of(addr_d, size_d, bad_burst_d || carried_d, count_d == len_d);
+    `NVP_ASSERT(AddrNextBeat, 1'b1 |=> beat_o == $past(next_beat_o))
+  end else begin : g_no_next_beat
+    assign next_beat_o = '0;
+  end
 
   `NVP_ASSERT(AddrStartAfterLast, start_i && step_i |-> beat_o.last)
   `NVP_ASSERT(AddrStepsWithinBurst, step_i |-> count_q <= len_q)
   `NVP_ASSERT(AddrLanesSet, beat_o.lanes != '0)
-  `NVP_ASSERT(AddrNextBeat, 1'b1 |=> beat_o == $past(next_beat_o))
   `NVP_COVER(AddrCarry, step_i && burst_q == NVP_AXI_INCR && carry)
 
 endmodule

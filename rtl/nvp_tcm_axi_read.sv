@@ -81,7 +81,9 @@ module nvp_tcm_axi_read
   assign start_burst = next_valid_q ? next_q : ar_i;
   assign next_valid_d = (next_valid_q || take) && !start;
 
-  nvp_tcm_axi_addr u_addr (
+  nvp_tcm_axi_addr #(
+      .NextBeat(1'b0)
+  ) u_addr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (start),
