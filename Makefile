@@ -278,8 +278,12 @@ MACRO_SLOW_LIBS := $(SRAM_LIB)/RM_IHPSG13_2P_64x32_c2_slow_1p08V_125C.lib \
 # make synth UNIT=nvp_lsu synthesizes one unit alone through the same flow
 # and config, in its own folder, and prints its cells as flops and the rest
 UNIT ?=
+NVP_PARAMS ?=
+# One work folder per unit and parameter set, because the flow keeps its results
+# when only the parameters change
+UNIT_SIZE := $(UNIT)$(if $(strip $(NVP_PARAMS)),-$(subst $(eval) ,_,$(strip $(NVP_PARAMS))))
 ifneq ($(UNIT),)
-UNIT_WORK := $(CURDIR)/$(BUILD)/orfs-$(UNIT)
+UNIT_WORK := $(CURDIR)/$(BUILD)/orfs-$(UNIT_SIZE)
 synth:
 	@grep -q "^module $(UNIT)\b" rtl/$(UNIT).sv 2>/dev/null || { echo "no unit $(UNIT) in rtl/"; exit 1; }
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=2 \
@@ -300,8 +304,8 @@ endif
 
 # Layout of one unit by the OpenROAD flow (outside CI): make pnr UNIT=nvp_count,
 # with NVP_PARAMS="Lanes 2" for a unit laid out at reduced size. The flow
-# writes under build/pnr-<unit>, and syn/pnr_report.py reads its reports.
-PNR_WORK = $(CURDIR)/$(BUILD)/pnr-$(UNIT)
+# writes under build/pnr-<unit>[-<parameters>], and syn/pnr_report.py reads its reports.
+PNR_WORK = $(CURDIR)/$(BUILD)/pnr-$(UNIT_SIZE)
 pnr:
 	@[ -n "$(UNIT)" ] || { echo "make pnr needs UNIT=<module>"; exit 1; }
 	@grep -q "^module $(UNIT)\b" rtl/$(UNIT).sv 2>/dev/null || { echo "no unit $(UNIT) in rtl/"; exit 1; }
