@@ -170,10 +170,9 @@ without WB, VADD and VSHR at SHIFT -32, which are legal because nothing is
 read out.
 
 Every top-level run also checks every output against the inputs of its own
-cycle (see "Same-cycle paths" below) and that each commit's tag is the next in age
-order after the previous one (the check restarts after a trap, an abort or a
-reset), every IRQ_STATUS bit with its ``irq_o`` and its write-one-to-clear at
-the end, and the result-slot rule exactly. A program that breaks the rule
+cycle (see "Same-cycle paths" below), the tag and instruction word of every
+commit (see "Commit state"), every IRQ_STATUS bit with its ``irq_o`` and its
+write-one-to-clear at the end, and the result-slot rule exactly. A program that breaks the rule
 fails at load with the first command a rule-keeping host could never send.
 Loop bodies in the directed and random programs are sized so that they keep
 it.
@@ -1351,12 +1350,24 @@ committed outputs with that state:
 - ADDR, BASE and LENGTH of each of the eight address registers,
 - MODE.
 
-The probe also checks that each commit tag follows the previous one, and a
-commit for which the model has no instruction left fails the case. Note that
-the tag check compares the low five bits only (``kTagMask``), while the tag
-has six, and that the committed instruction word is named in the messages but
-not compared. Squashed instructions never commit, so nothing is compared for
-them.
+In the commit cycle itself the probe compares the committed instruction word
+with the one the model returns. nvp_trap's commit port carries only the tag,
+so ``tb_top`` keeps a table of 64 words indexed by the six tag bits. At each
+dispatch handshake of nvp_issue (``disp_valid_i`` and ``disp_ready_o``) it
+writes the UNIT to IMM fields of ``disp_i.uop``, which are the fields of the
+instruction word in the same order, at the tag on ``dispatched_o``, and the
+commit probe reads the entry of the committing tag as ``commit_instr_o``. A
+squashed tag is dispatched again before it can commit, so the entry is always
+that of the last dispatch. The model commits a rejected command and an entry of
+a skipped body as 0, and the design must commit the same word.
+
+All six tag bits are compared as well. Tags are {phase, slot}, so each commit
+must carry the tag after the previous commit's, modulo 64. The check starts at
+the first commit after a reset and runs on through traps, resumes, aborts and
+later programs, because a squash cuts the window back to the trapping
+instruction and the next dispatch takes its tag again. A commit for which the
+model has no instruction left fails the case. Squashed instructions never
+commit, so nothing is compared for them.
 
 Gate-level simulation
 ---------------------
@@ -1374,7 +1385,8 @@ without ``nvp_top``.
 
 The top-level harness cannot run on the netlist, because it reads state
 inside nvp_top that synthesis does not keep: the commit probe (commit valid
-and tag, loop levels, fill, address registers, mode), the trap controller's
+and tag, the instruction word of each tag at dispatch, loop levels, fill,
+address registers, mode), the trap controller's
 freeze, the MAC operand handshake, and the ``mem_q`` arrays of the RAM models
 through which it fills and compares the TCM and the register file. The
 gate-level testbench ``dv/gate/tb_gate.sv`` drives the ports of nvp_top

@@ -77,6 +77,7 @@ module tb_top
   // commit probe
   output logic                                          commit_valid_o,
   output logic [NVP_TAG_W-1:0]                          commit_tag_o,
+  output logic [63:0]                                   commit_instr_o,
   output logic [NVP_LOOP_LEVELS-1:0]                    loop_active_o,
   output logic [NVP_LOOP_LEVELS-1:0][NVP_LOOPBUF_W-1:0] loop_start_o,
   output logic [NVP_LOOP_LEVELS-1:0][NVP_LOOPBUF_W-1:0] loop_last_o,
@@ -202,6 +203,28 @@ module tb_top
   // Committed state
   assign commit_valid_o = u_dut.u_trap.commit_o.valid;
   assign commit_tag_o   = u_dut.u_trap.commit_o.tag;
+
+  // Instruction word of every tag as nvp_issue took it. The fields of nvp_uop_t from UNIT to IMM
+  // are those of the word. A squashed tag is taken again on its next dispatch, which writes its
+  // entry again before it can commit.
+  nvp_uop_t    dispatch_uop;
+  logic [63:0] tag_instr_q[2**NVP_TAG_W];
+
+  assign dispatch_uop = u_dut.u_issue.disp_i.uop;
+
+  always_ff @(posedge clk_i) begin
+    if (u_dut.u_issue.disp_valid_i && u_dut.u_issue.disp_ready_o) begin
+      tag_instr_q[u_dut.u_issue.dispatched_o.tag] <= {
+        dispatch_uop.unit, dispatch_uop.func, dispatch_uop.vd, dispatch_uop.vs1,
+        dispatch_uop.vs2, dispatch_uop.vs3, dispatch_uop.ar, dispatch_uop.acc, dispatch_uop.src,
+        dispatch_uop.rnd_en, dispatch_uop.rnd, dispatch_uop.sat_en, dispatch_uop.sat,
+        dispatch_uop.postmod, dispatch_uop.wb, dispatch_uop.shift, dispatch_uop.q15,
+        dispatch_uop.amode, dispatch_uop.circ, dispatch_uop.log2n, dispatch_uop.imm
+      };
+    end
+  end
+
+  assign commit_instr_o = tag_instr_q[commit_tag_o];
 
   for (genvar level = 0; level < NVP_LOOP_LEVELS; level++) begin : g_level
     assign loop_active_o[level]    = u_dut.u_loop.loop_o[level].active;

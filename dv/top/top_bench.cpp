@@ -50,7 +50,8 @@ constexpr uint32_t kMacMultiplyForms = 6;
 constexpr uint64_t kCommitTimeout = 20000;
 constexpr int kEdgeCount = 16;
 constexpr int kFailureLimit = 20;
-constexpr uint32_t kTagMask = (1u << 5) - 1;
+// Tags are {phase, slot}: two phase bits over the 16 window slots
+constexpr uint32_t kTagMask = (1u << 6) - 1;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -432,20 +433,26 @@ void TopBench::sample() {
     }
   }
 
-  // commit probe
+  // Commit probe. The tag steps by one per commit from the first after reset, across traps,
+  // resumes and aborts, because a squash cuts the window back to the trapping instruction.
+  const uint32_t tag = dut_->commit_tag_o;
+  if (dut_->commit_valid_o) {
+    if (tag_known_) {
+      expect_equal("tag of commit " + std::to_string(commits_), (last_tag_ + 1) & kTagMask, tag);
+    }
+    tag_known_ = true;
+    last_tag_ = tag;
+  }
   if (model_) {
     check_commit_state();
     if (dut_->commit_valid_o) {
-      const uint32_t tag = dut_->commit_tag_o & kTagMask;
-      if (tag_known_) {
-        expect_equal("tag of commit " + std::to_string(commits_), (last_tag_ + 1) & kTagMask, tag);
-      }
-      tag_known_ = true;
-      last_tag_ = tag;
       nvp::Committed state{};
       if (!model_->commit(state)) {
         fail("commit " + std::to_string(commits_) + " but the model has no instruction to commit");
       } else {
+        expect_equal("instruction of commit " + std::to_string(commits_) + " (tag " +
+                         std::to_string(tag) + ")",
+                     state.instr, dut_->commit_instr_o);
         commit_pending_ = true;
         expected_state_ = state;
       }
@@ -844,7 +851,6 @@ void TopBench::append(const nvp::Program& program) {
   last_commit_cycle_ = cycle_;
   load_cycle_ = cycle_;
   aborted_ = false;
-  tag_known_ = false;
 }
 
 void TopBench::drop_traffic() {

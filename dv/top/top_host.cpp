@@ -174,7 +174,6 @@ void TopBench::request_abort() {
   model_->abort(next_command_);
   after_abort();
   aborted_ = true;
-  tag_known_ = false;
   dut_->irq_req_i = 0;
   interrupt_pending_ = false;
   halt_pending_ = false;
@@ -426,7 +425,6 @@ bool TopBench::handle_trap() {
     apb_write(kRegIrqStatus, kIrqTrap | kIrqHalt);
     irq_seen_ = false;
     aborted_ = true;
-    tag_known_ = false;
     return false;
   }
 
@@ -447,7 +445,6 @@ bool TopBench::handle_trap() {
     return false;
   }
   model_->resume();
-  tag_known_ = false;
   last_commit_cycle_ = cycle_;
 
   // The resume is pending from the second cycle after the access phase and takes effect at once,
