@@ -216,17 +216,32 @@ The specification puts every output on flops, except ``prdata_o``, which may
 follow ``psel_i``, ``pwrite_i`` and ``paddr_i`` in the same cycle, and
 ``pslverr_o``, which may follow those and ``penable_i``, ``pstrb_i`` and
 ``pwdata_i``. In every cycle of every case, once the inputs are driven and
-evaluated, the harness reads every output and then flips the synchronous
-inputs in four sets, evaluating after each: every input, every input but the
-six APB ones, every input but the three of ``prdata_o``, and a random half.
-An output is compared after each set that flips none of the inputs it may
+evaluated, the harness reads every output and then changes the synchronous
+inputs in five sets, evaluating after each:
+
+1. every input inverted,
+2. every input but the six of ``pslverr_o`` inverted,
+3. every input but the three of ``prdata_o`` inverted,
+4. a random half of the inputs inverted,
+5. every input replaced by a random value, with the six inputs of
+   ``pslverr_o`` left alone in every other cycle.
+
+An output is compared after each set that leaves alone every input it may
 follow, and the inputs are put back before the clock edge. An output that
-moves fails the case, which then names the inputs that move it on their own.
-For example, a ``pready_o`` that followed ``psel_i`` fails at the first APB
-access, and a ``prdata_o`` that followed ``penable_i`` fails with the third
-set. The random half comes from a generator of its own, so that the traffic
-of each case keeps its seed. ``pprot_i`` is tied to 0 inside ``tb_top`` and is
-not flipped. The summary line of each case gives the number of cycles
+moves fails the case, which then names the inputs of that set that move it on
+their own. For example, a ``pready_o`` that followed ``psel_i`` fails at the
+first APB access, and a ``prdata_o`` that followed ``penable_i`` fails with
+the third set. Inversion alone misses a path that shows only at other
+values, for example a ``pready_o`` that followed the parity of ``paddr_i``,
+which inverting all twelve bits leaves as it was. The fifth set moves such an
+output in about one cycle in four. The random half and the random values come
+from a generator of their own, so that the traffic of each case keeps its
+seed.
+
+``pprot_i``, which the specification says is ignored, takes a new random value
+from another generator in every cycle with no APB transfer open and holds it
+through each transfer. It is one of the changed inputs as well, and no output
+may follow it. The summary line of each case gives the number of cycles
 checked. ``make elab`` checks the same table on the elaborated netlist (see
 "Port paths and reset net"), while this check sees the simulated design under
 the traffic of each case.

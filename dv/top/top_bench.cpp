@@ -174,7 +174,8 @@ TopBench::TopBench(VerilatedContext* context, const std::string& test, uint32_t 
              NVP_PORT(res_ready_i, 1),     NVP_PORT(psel_i, 1),
              NVP_PORT(penable_i, 1),       NVP_PORT(pwrite_i, 1),
              NVP_PORT(paddr_i, 12),        NVP_PORT(pwdata_i, 32),
-             NVP_PORT(pstrb_i, 4),         NVP_PORT(s_axi_awid_i, 4),
+             NVP_PORT(pstrb_i, 4),         NVP_PORT(pprot_i, 3),
+             NVP_PORT(s_axi_awid_i, 4),
              NVP_PORT(s_axi_awaddr_i, 32), NVP_PORT(s_axi_awlen_i, 8),
              NVP_PORT(s_axi_awsize_i, 3),  NVP_PORT(s_axi_awburst_i, 2),
              NVP_PORT(s_axi_awlock_i, 1),  NVP_PORT(s_axi_awcache_i, 4),
@@ -218,6 +219,7 @@ TopBench::TopBench(VerilatedContext* context, const std::string& test, uint32_t 
     if (std::string(port.name) == "pslverr_o") port.allowed = apb_inputs_;
   }
   flip_rng_.seed(seed ^ 0x5A5A5A5Au);
+  prot_rng_.seed(seed ^ 0x3C3C3C3Cu);
 
   // A synchronizer that starts at 0 gives the units no reset edge, so their
   // random flops would hold until a clock edge. One edge in reset here stands
@@ -333,18 +335,23 @@ void TopBench::check_reset_window() {
 }
 
 // No output may follow an input of its own cycle, apart from the APB paths the specification
-// lists. Every cycle the inputs are flipped in four sets (all of them, all but the APB inputs,
-// all but those of prdata_o, and a random half), and each output is compared whenever no
-// input it may follow was flipped. The inputs are put back before the clock edge.
+// lists. Every cycle the inputs are inverted in four sets (all of them, all but those of
+// pslverr_o, all but those of prdata_o, and a random half) and then replaced by random values,
+// all of them or all but those of pslverr_o in turn. Each output is compared after every set
+// that leaves alone the inputs it may follow, and the inputs are put back before the clock edge.
 void TopBench::check_same_cycle_paths() {
   path_checks_++;
   uint64_t outputs[32];
   uint64_t inputs[64];
+  uint64_t inverted[64];
+  uint64_t random[64];
   for (size_t n = 0; n < outputs_.size(); n++) {
     outputs[n] = read_port(outputs_[n].data, outputs_[n].bytes);
   }
   for (size_t n = 0; n < inputs_.size(); n++) {
     inputs[n] = read_port(inputs_[n].data, inputs_[n].bytes);
+    inverted[n] = inputs[n] ^ inputs_[n].mask;
+    random[n] = (uint64_t{flip_rng_()} << 32 | flip_rng_()) & inputs_[n].mask;
   }
 
 #if VM_COVERAGE
@@ -355,17 +362,16 @@ void TopBench::check_same_cycle_paths() {
   });
 #endif
 
-  auto flip = [&](uint64_t flips) {
+  auto replace = [&](uint64_t set, const uint64_t* values) {
     for (size_t n = 0; n < inputs_.size(); n++) {
-      const uint64_t value = (flips >> n) & 1 ? inputs[n] ^ inputs_[n].mask : inputs[n];
-      write_port(inputs_[n].data, inputs_[n].bytes, value);
+      write_port(inputs_[n].data, inputs_[n].bytes, (set >> n) & 1 ? values[n] : inputs[n]);
     }
     dut_->eval();
   };
-  auto moved = [&](uint64_t flips) {
+  auto moved = [&](uint64_t set) {
     std::string names;
     for (size_t n = 0; n < outputs_.size(); n++) {
-      if ((flips & outputs_[n].allowed) != 0) continue;
+      if ((set & outputs_[n].allowed) != 0) continue;
       if (read_port(outputs_[n].data, outputs_[n].bytes) != outputs[n]) {
         names += std::string(names.empty() ? "" : ", ") + outputs_[n].name;
       }
@@ -373,31 +379,43 @@ void TopBench::check_same_cycle_paths() {
     return names;
   };
 
+  struct Set {
+    uint64_t inputs;
+    const uint64_t* values;
+    const char* name;
+  };
   const uint64_t all = inputs_.size() >= 64 ? ~uint64_t{0} : (uint64_t{1} << inputs_.size()) - 1;
-  const uint64_t sets[] = {all, all & ~apb_inputs_, all & ~prdata_inputs_,
-                           all & (uint64_t{flip_rng_()} << 32 | flip_rng_())};
-  static const char* set_names[] = {"every input", "every input but the APB ones",
-                                    "every input but psel_i, pwrite_i and paddr_i",
-                                    "a random half of the inputs"};
-  for (int set = 0; set < 4; set++) {
-    flip(sets[set]);
-    const std::string names = moved(sets[set]);
+  const bool keep_apb = path_checks_ % 2 == 0;
+  const Set sets[] = {
+      {all, inverted, "every input inverted"},
+      {all & ~apb_inputs_, inverted, "every input but those of pslverr_o inverted"},
+      {all & ~prdata_inputs_, inverted, "every input but psel_i, pwrite_i and paddr_i inverted"},
+      {all & (uint64_t{flip_rng_()} << 32 | flip_rng_()), inverted,
+       "a random half of the inputs inverted"},
+      {keep_apb ? all & ~apb_inputs_ : all, random,
+       keep_apb ? "every input but those of pslverr_o at random values"
+                : "every input at random values"},
+  };
+  for (const Set& set : sets) {
+    replace(set.inputs, set.values);
+    const std::string names = moved(set.inputs);
     if (names.empty()) continue;
 
     // Name the inputs that move an output on their own, for the failure report
     std::string culprits;
     for (size_t n = 0; n < inputs_.size(); n++) {
-      flip(uint64_t{1} << n);
+      if (!((set.inputs >> n) & 1)) continue;
+      replace(uint64_t{1} << n, set.values);
       if (!moved(uint64_t{1} << n).empty()) {
         culprits += std::string(culprits.empty() ? "" : ", ") + inputs_[n].name;
       }
     }
-    fail(names + " changed with the inputs of the same cycle (" + set_names[set] +
-         " inverted), alone by " + (culprits.empty() ? "no single input" : culprits));
+    fail(names + " changed with the inputs of the same cycle (" + set.name + "), alone by " +
+         (culprits.empty() ? "no single input" : culprits));
     break;
   }
 
-  flip(0);
+  replace(0, inputs);
   if (!moved(0).empty()) fail("outputs did not return after the inputs were put back");
 #if VM_COVERAGE
   for_each_counter_scope(*dut_->rootp, [&](auto& scope, size_t index) {
@@ -579,6 +597,8 @@ void TopBench::drive() {
     dut_->penable_i = 0;
     apb_state_ = ApbState::kIdle;
   }
+  // PPROT is ignored, so it takes a new random value whenever no transfer is open
+  if (apb_state_ == ApbState::kIdle) dut_->pprot_i = prot_rng_() & 7;
 
   // command port, valid held until the transfer
   if (!command_offered_ && next_command_ < commands_.size()) {
@@ -609,6 +629,7 @@ void TopBench::apb_start(bool write, uint32_t addr, uint32_t data, uint32_t stro
   dut_->paddr_i = addr;
   dut_->pwdata_i = data;
   dut_->pstrb_i = write ? strobe : 0;
+  dut_->pprot_i = prot_rng_() & 7;
   apb_state_ = ApbState::kSetup;
   apb_done_ = false;
 }

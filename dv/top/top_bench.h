@@ -210,7 +210,8 @@ class TopBench {
   uint64_t first_command_cycle_ = 0;
   uint64_t first_apb_cycle_ = 0;
 
-  // same-cycle input flips, on their own generator so that traffic keeps its seeds
+  // same-cycle input changes and PPROT, on generators of their own so that traffic keeps its
+  // seeds
   struct Port {
     const char* name;
     void* data;
@@ -223,6 +224,7 @@ class TopBench {
   uint64_t apb_inputs_ = 0;
   uint64_t prdata_inputs_ = 0;
   std::mt19937 flip_rng_;
+  std::mt19937 prot_rng_;
   uint64_t path_checks_ = 0;
 
   uint32_t skip_low_ = 0;
