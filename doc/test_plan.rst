@@ -1374,7 +1374,12 @@ instruction word in the same order, at the tag on ``dispatched_o``, and the
 commit probe reads the entry of the committing tag as ``commit_instr_o``. A
 squashed tag is dispatched again before it can commit, so the entry is always
 that of the last dispatch. The model commits a rejected command and an entry of
-a skipped body as 0, and the design must commit the same word.
+a skipped body as 0, and the design must commit the same word. One difference
+is expected. When the trap record holds a saved element operand, nvp_loop
+dispatches the resumed instruction with SRC 1 and the saved value as S0 (trap
+document, "Resume"). ``tb_top`` therefore also keeps ``disp_i.resume.resumed``
+per tag, and for a resumed instruction after such a trap the harness expects
+SRC 1 where the model's word has SRC 2.
 
 All six tag bits are compared as well. Tags are {phase, slot}, so each commit
 must carry the tag after the previous commit's, modulo 64. The check starts at

@@ -79,6 +79,7 @@ module tb_top
   output logic                                          commit_valid_o,
   output logic [NVP_TAG_W-1:0]                          commit_tag_o,
   output logic [63:0]                                   commit_instr_o,
+  output logic                                          commit_resumed_o,
   output logic [NVP_LOOP_LEVELS-1:0]                    loop_active_o,
   output logic [NVP_LOOP_LEVELS-1:0][NVP_LOOPBUF_W-1:0] loop_start_o,
   output logic [NVP_LOOP_LEVELS-1:0][NVP_LOOPBUF_W-1:0] loop_last_o,
@@ -205,11 +206,12 @@ module tb_top
   assign commit_valid_o = u_dut.u_trap.commit_o.valid;
   assign commit_tag_o   = u_dut.u_trap.commit_o.tag;
 
-  // Instruction word of every tag as nvp_issue took it. The fields of nvp_uop_t from UNIT to IMM
-  // are those of the word. A squashed tag is taken again on its next dispatch, which writes its
-  // entry again before it can commit.
+  // Instruction word of every tag as nvp_issue took it, and whether it was the resumed
+  // dispatch. The fields of nvp_uop_t from UNIT to IMM are those of the word. A squashed tag is
+  // taken again on its next dispatch, which writes its entry again before it can commit.
   nvp_uop_t    dispatch_uop;
-  logic [63:0] tag_instr_q[2**NVP_TAG_W];
+  logic [63:0] tag_instr_q  [2**NVP_TAG_W];
+  logic        tag_resumed_q[2**NVP_TAG_W];
 
   assign dispatch_uop = u_dut.u_issue.disp_i.uop;
 
@@ -222,10 +224,12 @@ module tb_top
         dispatch_uop.postmod, dispatch_uop.wb, dispatch_uop.shift, dispatch_uop.q15,
         dispatch_uop.amode, dispatch_uop.circ, dispatch_uop.log2n, dispatch_uop.imm
       };
+      tag_resumed_q[u_dut.u_issue.dispatched_o.tag] <= u_dut.u_issue.disp_i.resume.resumed;
     end
   end
 
-  assign commit_instr_o = tag_instr_q[commit_tag_o];
+  assign commit_instr_o   = tag_instr_q[commit_tag_o];
+  assign commit_resumed_o = tag_resumed_q[commit_tag_o];
 
   for (genvar level = 0; level < NVP_LOOP_LEVELS; level++) begin : g_level
     assign loop_active_o[level]    = u_dut.u_loop.loop_o[level].active;

@@ -468,9 +468,16 @@ void TopBench::sample() {
       if (!model_->commit(state)) {
         fail("commit " + std::to_string(commits_) + " but the model has no instruction to commit");
       } else {
+        // nvp_loop dispatches a resumed instruction whose element operand was saved at the
+        // trap with SRC 1 and the saved value as S0, so that SRC is what the probe sees
+        uint64_t instr = state.instr;
+        const uint64_t src_field = uint64_t{3} << 28;
+        if (dut_->commit_resumed_o && resume_scalar_ && (instr & src_field) == uint64_t{2} << 28) {
+          instr = (instr & ~src_field) | uint64_t{1} << 28;
+        }
         expect_equal("instruction of commit " + std::to_string(commits_) + " (tag " +
                          std::to_string(tag) + ")",
-                     state.instr, dut_->commit_instr_o);
+                     instr, dut_->commit_instr_o);
         commit_pending_ = true;
         expected_state_ = state;
       }

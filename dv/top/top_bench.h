@@ -296,6 +296,7 @@ class TopBench {
   // commit tags
   bool tag_known_ = false;
   uint32_t last_tag_ = 0;
+  bool resume_scalar_ = false;       // the last resume had a saved element operand
   bool went_busy_ = false;
   bool rule_broken_ = false;
   bool aborting_ = false;

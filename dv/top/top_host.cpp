@@ -444,6 +444,7 @@ bool TopBench::handle_trap() {
     reset_hit_ = true;
     return false;
   }
+  resume_scalar_ = model_->trap_record().scalar_valid;
   model_->resume();
   last_commit_cycle_ = cycle_;
 
