@@ -645,14 +645,43 @@ and the host aborts at that trap point instead of resuming. An abort leaves
 the accumulators as the trap point found them, and the probe then runs. The
 repeated run must stop at a trap with the same TRAP_CAUSE and TRAP_POS as the
 first run, or the case fails. Trap point k of a run is thus compared in full,
-at the cost of k partial runs. ``trap_fir`` and ``trap_fir_piled`` probe every
-fourth trap point because their runs are long, and the other cases built on
-``with_readout`` probe every one, except the first run of
-``trap_chained_reduction`` and ``_binary32`` that counts permute groups, which
-is probed at its end only. A trap point before the clearing commands
-have committed is not probed, and each case prints its probe counts into
-``build/top/results.txt``. ``trap_abort``, ``trap_abort_queues`` and
-``trap_reset`` run programs without the clear and are not probed.
+at the cost of k partial runs. The cases built on ``with_readout`` probe every
+trap point, except the first run of ``trap_chained_reduction`` and
+``_binary32`` that counts permute groups, which is probed at its end only, and
+the two FIR cases below. A trap point before the clearing commands have
+committed is not probed, and each case prints its probe counts into
+``build/top/results.txt``.
+
+``trap_fir`` and ``trap_fir_piled`` take 130 and 135 trap points, and their
+runs are long, so they probe every other trap point (1, 3, 5 and so on). The
+even trap points are compared only through the readouts at the end of the run.
+The case times below were taken on the shared machine under a load average of
+18 to 37, within ``make test-top JOBS=3`` or as a single run of
+``build/top/Vtb_top``, both built without coverage, as marked. Probing every
+trap point passed in that single run. The whole of ``make test-top JOBS=3``
+took 28.0 minutes with every fourth point probed and 25.6 minutes with every
+other point, because the other cases ran faster on a lighter load.
+
+============================== ============ ============ ===================
+Trap points probed             ``trap_fir`` Piled        Measured in
+============================== ============ ============ ===================
+Every fourth (33 and 34)       592 s        581 s        ``make test-top``
+Every one (130)                2,798 s      not run      single run
+Every other (65 and 68)        1,139 s      1,193 s      ``make test-top``
+============================== ============ ============ ===================
+
+After an ABORT the accumulators hold the work of every instruction older than
+the abort point. No squashed instruction may reach them, and an abort point
+inside a MAC instruction is always at element 0. ``trap_abort`` runs its
+programs through ``with_readout`` and probes after each of its five aborts,
+before the program that follows. ``trap_abort_queues`` sets the accumulators
+to v1 squared at the start of its program and ends the program with a VMAC
+behind the slow loads, which every abort of the sweep squashes. It probes
+after the program that follows the abort, which leaves the accumulators alone,
+so a squashed VMAC that lands late is caught as well. A reset leaves the
+accumulators unknown, so ``trap_reset`` compares them only in the run after
+each reset, whose program clears them, adds v1 times v2 into accumulator
+vector 0 and reads them out.
 
 ======================= ========================================================
 Test                    What it covers
@@ -701,18 +730,21 @@ trap_fp_full_horizon    VL 8 and a loop of 200 passes over four independent
                         VFMAs with both trap enables, under interrupts every 5
                         to 60 cycles, each taken within 32 cycles
 trap_abort              ABORT at three cycles of a running program and at the
-                        first and fourth trap, each followed by a program that
-                        must run normally from the committed An and MODE
+                        first and fourth trap, each followed by the accumulator
+                        probe and a program that must run normally from the
+                        committed An and MODE
 trap_abort_queues       ABORT at 16 cycles of a program in which a slow strided
                         load is the horizon, an older VFADD waits in the FMA
                         queue with a younger one behind it and a younger VADD
                         has issued groups of v7. The program after the abort
-                        takes the same window slots and reads and writes v7
+                        takes the same window slots and reads and writes v7,
+                        and the accumulator probe follows it
 trap_reset              Reset one to twelve cycles after an interrupt request
                         and one to eight cycles after a RESUME write, the
                         first transfer of every port after it with TRAP_CAUSE
                         as the APB read (see "Reset"), the reset values of the
-                        trap record, and the program again to the end
+                        trap record, and the program again to the end with the
+                        accumulators written and read out
 ======================= ========================================================
 
 Each case prints its trap points by cause into ``build/top/results.txt``, and

@@ -22,8 +22,9 @@ constexpr uint32_t kRegTrapCause = 0x030;
 constexpr uint32_t kTrapSeeds = 4;
 constexpr uint32_t kTrapMixedSeeds = 2;
 constexpr int kHarnessFailureLimit = 20;
-// The FIR runs are long, so its trap points are probed one in four
-constexpr uint64_t kFirProbeEvery = 4;
+// Each probe runs the FIR again up to its trap point. Probing every point made the case more
+// than three times as long, so every other point is probed.
+constexpr uint64_t kFirProbeEvery = 2;
 
 Region deny(uint32_t base, uint32_t words, bool load, bool store) {
   return Region{base, base + 4 * words, true, load, store};
@@ -113,6 +114,15 @@ struct ProbeCount {
   uint64_t skipped = 0;  // trap points before the clear
 };
 
+// The probe after a run that was aborted at a trap point or by an ABORT while running. The
+// accumulators then hold the work older than the abort point.
+bool probe_abort_point(TopBench& bench, ProbeCount& count) {
+  const uint64_t probed = count.trap_points;
+  const bool passed = probe_accumulators(bench, count.trap_points);
+  if (count.trap_points == probed) count.skipped++;
+  return passed;
+}
+
 // One program run from a fixed seed and probed at the end, then run again from the same seed
 // once per trap point it took (or every few, with every above 1), aborted there and probed.
 // The abort leaves the accumulators as the trap point found them. The trap counts of the case
@@ -145,9 +155,7 @@ bool run_probed(TopBench& bench, const Program& program, const Traffic& traffic,
       bench.fail("the run again from the same seed did not stop at trap point " +
                  std::to_string(trap) + " of the first run");
     }
-    const uint64_t probed = count.trap_points;
-    passed = probe_accumulators(bench, count.trap_points) && passed;
-    if (count.trap_points == probed) count.skipped++;
+    passed = probe_abort_point(bench, count) && passed;
   }
   bench.set_trap_stats(stats);
   return passed;
@@ -1121,7 +1129,8 @@ std::vector<Step> perm_drain_steps(bool watch) {
   return steps;
 }
 
-// ABORT while running and while trapped, each followed by a program that must run normally
+// ABORT while running and while trapped, each followed by the accumulator probe and a program
+// that must run normally
 bool trap_abort(TopBench& bench, const Options& options) {
   Program after = random_program(300, 60);
   after.name = "after_abort";
@@ -1129,14 +1138,16 @@ bool trap_abort(TopBench& bench, const Options& options) {
   after.vreg_init.clear();
 
   bool passed = true;
+  ProbeCount probes;
   for (uint64_t at : {300u, 1200u, 2500u}) {
     HostPlan plan = random_plan(options.seed + static_cast<uint32_t>(at), 6000);
     plan.abort_at_cycle = at;
     start(bench);
-    bench.load(random_program(301 + static_cast<uint32_t>(at), 300), Traffic{20, 30}, false,
-               plan);
+    bench.load(with_readout(random_program(301 + static_cast<uint32_t>(at), 300)),
+               Traffic{20, 30}, false, plan);
     passed = bench.run(kCycleBound) && passed;
     if (!bench.aborted()) bench.fail("no abort at cycle " + std::to_string(at));
+    passed = probe_abort_point(bench, probes) && passed;
     bench.append(after);
     passed = bench.run(kCycleBound) && passed;
   }
@@ -1144,14 +1155,16 @@ bool trap_abort(TopBench& bench, const Options& options) {
     HostPlan plan = random_plan(options.seed + 7 + static_cast<uint32_t>(trap), 8000);
     plan.abort_at_trap = trap;
     start(bench);
-    bench.load(random_program(310 + static_cast<uint32_t>(trap), 300), Traffic{20, 30}, false,
-               plan);
+    bench.load(with_readout(random_program(310 + static_cast<uint32_t>(trap), 300)),
+               Traffic{20, 30}, false, plan);
     passed = bench.run(kCycleBound) && passed;
     if (!bench.aborted()) bench.fail("no abort at trap " + std::to_string(trap));
+    passed = probe_abort_point(bench, probes) && passed;
     bench.append(after);
     passed = bench.run(kCycleBound) && passed;
   }
   bench.report_traps(options.results);
+  report_probes(bench, options, probes);
   return passed && bench.failures() == 0;
 }
 
@@ -1159,7 +1172,8 @@ bool trap_abort(TopBench& bench, const Options& options) {
 // VFADD of the second waits in the FMA queue with a younger VFADD behind it. A younger VADD has
 // issued the groups the horizon load has issued, so its destination groups of v7 are clear when
 // the squash drops them. The programs after the abort take those window slots again, and the
-// second one also reads and writes v7.
+// second one also reads and writes v7. The accumulators are set to v1 squared first, and the
+// VMAC at the end, which waits behind the loads, is squashed by every abort of the sweep.
 Program abort_queues_before() {
   Program p;
   p.name = "abort_queues";
@@ -1168,6 +1182,7 @@ Program abort_queues_before() {
   set_register(p, 7, 93);
   auto& c = p.commands;
   c.push_back(setvl(64));
+  c.push_back(vmacs(0, 1, 1, 0, kSrcVector));
   c.push_back(seta(1, 0x6000));
   c.push_back(seta(2, 0x6004));
   c.push_back(vld(3, 1, kStrided, false, false, 0, 64));
@@ -1177,6 +1192,7 @@ Program abort_queues_before() {
   c.push_back(valu(kVadd, 7, 1, 1, kSrcVector));
   c.push_back(vfp(kVfadd, 10, 1, 1, 0));
   c.push_back(vst(9, 1));
+  c.push_back(vmac(0, 4, 1, 0, kSrcVector));
   return p;
 }
 
@@ -1212,6 +1228,7 @@ Program abort_queues_ready() {
 
 bool trap_abort_queues(TopBench& bench, const Options& options) {
   bool passed = true;
+  ProbeCount probes;
   for (bool ready : {false, true}) {
     for (uint64_t at = 10; at <= 190; at += 12) {
       HostPlan plan;
@@ -1220,16 +1237,28 @@ bool trap_abort_queues(TopBench& bench, const Options& options) {
       bench.load(abort_queues_before(), Traffic{}, false, plan);
       passed = bench.run(kCycleBound) && passed;
       if (!bench.aborted()) bench.fail("no abort at cycle " + std::to_string(at));
+      const bool set = bench.model()->commits() >= kClearCommits;
       bench.append(ready ? abort_queues_ready() : abort_queues_slots());
       passed = bench.run(kCycleBound) && passed;
+
+      // The programs after the abort leave the accumulators alone, so probing after them also
+      // catches a squashed VMAC that lands late
+      if (set) {
+        passed = probe_abort_point(bench, probes) && passed;
+      } else {
+        probes.skipped++;
+      }
     }
   }
   bench.report_traps(options.results);
+  report_probes(bench, options, probes);
   return passed && bench.failures() == 0;
 }
 
 // Reset while an interrupt entry runs and right after a RESUME, a read of TRAP_CAUSE and a
-// transfer on every other port held through the release, and the whole program again
+// transfer on every other port held through the release, and the whole program again. A reset
+// leaves the accumulators unknown, so the program after it clears them, adds v1 times v2 and
+// reads them out.
 bool trap_reset(TopBench& bench, const Options& options) {
   Program program = review_2_2();
   HostPlan plan;
@@ -1242,7 +1271,9 @@ bool trap_reset(TopBench& bench, const Options& options) {
     probe.where = "after a reset in a trap, ";
     bool passed = release_after_trap(bench, probe);
     bench.check_reset_state();
-    bench.load(program, Traffic{}, false, plan);
+    Program again = program;
+    again.commands.push_back(vmac(0, 1, 2, 0, kSrcVector));
+    bench.load(with_readout(again), Traffic{}, false, plan);
     return bench.run(kCycleBound) && passed;
   };
 
