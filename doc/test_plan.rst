@@ -170,10 +170,9 @@ without WB, VADD and VSHR at SHIFT -32, which are legal because nothing is
 read out.
 
 Every top-level run also checks every output against the inputs of its own
-cycle (see "Same-cycle paths" below) and that each commit's tag is the next in age
-order after the previous one (the check restarts after a trap, an abort or a
-reset), every IRQ_STATUS bit with its ``irq_o`` and its write-one-to-clear at
-the end, and the result-slot rule exactly. A program that breaks the rule
+cycle (see "Same-cycle paths" below), the tag and instruction word of every
+commit (see "Commit state"), every IRQ_STATUS bit with its ``irq_o`` and its
+write-one-to-clear at the end, and the result-slot rule exactly. A program that breaks the rule
 fails at load with the first command a rule-keeping host could never send.
 Loop bodies in the directed and random programs are sized so that they keep
 it.
@@ -219,17 +218,32 @@ The specification puts every output on flops, except ``prdata_o``, which may
 follow ``psel_i``, ``pwrite_i`` and ``paddr_i`` in the same cycle, and
 ``pslverr_o``, which may follow those and ``penable_i``, ``pstrb_i`` and
 ``pwdata_i``. In every cycle of every case, once the inputs are driven and
-evaluated, the harness reads every output and then flips the synchronous
-inputs in four sets, evaluating after each: every input, every input but the
-six APB ones, every input but the three of ``prdata_o``, and a random half.
-An output is compared after each set that flips none of the inputs it may
+evaluated, the harness reads every output and then changes the synchronous
+inputs in five sets, evaluating after each:
+
+1. every input inverted,
+2. every input but the six of ``pslverr_o`` inverted,
+3. every input but the three of ``prdata_o`` inverted,
+4. a random half of the inputs inverted,
+5. every input replaced by a random value, with the six inputs of
+   ``pslverr_o`` left alone in every other cycle.
+
+An output is compared after each set that leaves alone every input it may
 follow, and the inputs are put back before the clock edge. An output that
-moves fails the case, which then names the inputs that move it on their own.
-For example, a ``pready_o`` that followed ``psel_i`` fails at the first APB
-access, and a ``prdata_o`` that followed ``penable_i`` fails with the third
-set. The random half comes from a generator of its own, so that the traffic
-of each case keeps its seed. ``pprot_i`` is tied to 0 inside ``tb_top`` and is
-not flipped. The summary line of each case gives the number of cycles
+moves fails the case, which then names the inputs of that set that move it on
+their own. For example, a ``pready_o`` that followed ``psel_i`` fails at the
+first APB access, and a ``prdata_o`` that followed ``penable_i`` fails with
+the third set. Inversion alone misses a path that shows only at other
+values, for example a ``pready_o`` that followed the parity of ``paddr_i``,
+which inverting all twelve bits leaves as it was. The fifth set moves such an
+output in about one cycle in four. The random half and the random values come
+from a generator of their own, so that the traffic of each case keeps its
+seed.
+
+``pprot_i``, which the specification says is ignored, takes a new random value
+from another generator in every cycle with no APB transfer open and holds it
+through each transfer. It is one of the changed inputs as well, and no output
+may follow it. The summary line of each case gives the number of cycles
 checked. ``make elab`` checks the same table on the elaborated netlist (see
 "Port paths and reset net"), while this check sees the simulated design under
 the traffic of each case.
@@ -633,14 +647,43 @@ and the host aborts at that trap point instead of resuming. An abort leaves
 the accumulators as the trap point found them, and the probe then runs. The
 repeated run must stop at a trap with the same TRAP_CAUSE and TRAP_POS as the
 first run, or the case fails. Trap point k of a run is thus compared in full,
-at the cost of k partial runs. ``trap_fir`` and ``trap_fir_piled`` probe every
-fourth trap point because their runs are long, and the other cases built on
-``with_readout`` probe every one, except the first run of
-``trap_chained_reduction`` and ``_binary32`` that counts permute groups, which
-is probed at its end only. A trap point before the clearing commands
-have committed is not probed, and each case prints its probe counts into
-``build/top/results.txt``. ``trap_abort``, ``trap_abort_queues`` and
-``trap_reset`` run programs without the clear and are not probed.
+at the cost of k partial runs. The cases built on ``with_readout`` probe every
+trap point, except the first run of ``trap_chained_reduction`` and
+``_binary32`` that counts permute groups, which is probed at its end only, and
+the two FIR cases below. A trap point before the clearing commands have
+committed is not probed, and each case prints its probe counts into
+``build/top/results.txt``.
+
+``trap_fir`` and ``trap_fir_piled`` take 130 and 135 trap points, and their
+runs are long, so they probe every other trap point (1, 3, 5 and so on). The
+even trap points are compared only through the readouts at the end of the run.
+The case times below were taken on the shared machine under a load average of
+18 to 37, within ``make test-top JOBS=3`` or as a single run of
+``build/top/Vtb_top``, both built without coverage, as marked. Probing every
+trap point passed in that single run. The whole of ``make test-top JOBS=3``
+took 28.0 minutes with every fourth point probed and 25.6 minutes with every
+other point, because the other cases ran faster on a lighter load.
+
+============================== ============ ============ ===================
+Trap points probed             ``trap_fir`` Piled        Measured in
+============================== ============ ============ ===================
+Every fourth (33 and 34)       592 s        581 s        ``make test-top``
+Every one (130)                2,798 s      not run      single run
+Every other (65 and 68)        1,139 s      1,193 s      ``make test-top``
+============================== ============ ============ ===================
+
+After an ABORT the accumulators hold the work of every instruction older than
+the abort point. No squashed instruction may reach them, and an abort point
+inside a MAC instruction is always at element 0. ``trap_abort`` runs its
+programs through ``with_readout`` and probes after each of its five aborts,
+before the program that follows. ``trap_abort_queues`` sets the accumulators
+to v1 squared at the start of its program and ends the program with a VMAC
+behind the slow loads, which every abort of the sweep squashes. It probes
+after the program that follows the abort, which leaves the accumulators alone,
+so a squashed VMAC that lands late is caught as well. A reset leaves the
+accumulators unknown, so ``trap_reset`` compares them only in the run after
+each reset, whose program clears them, adds v1 times v2 into accumulator
+vector 0 and reads them out.
 
 ======================= ========================================================
 Test                    What it covers
@@ -689,18 +732,21 @@ trap_fp_full_horizon    VL 8 and a loop of 200 passes over four independent
                         VFMAs with both trap enables, under interrupts every 5
                         to 60 cycles, each taken within 32 cycles
 trap_abort              ABORT at three cycles of a running program and at the
-                        first and fourth trap, each followed by a program that
-                        must run normally from the committed An and MODE
+                        first and fourth trap, each followed by the accumulator
+                        probe and a program that must run normally from the
+                        committed An and MODE
 trap_abort_queues       ABORT at 16 cycles of a program in which a slow strided
                         load is the horizon, an older VFADD waits in the FMA
                         queue with a younger one behind it and a younger VADD
                         has issued groups of v7. The program after the abort
-                        takes the same window slots and reads and writes v7
+                        takes the same window slots and reads and writes v7,
+                        and the accumulator probe follows it
 trap_reset              Reset one to twelve cycles after an interrupt request
                         and one to eight cycles after a RESUME write, the
                         first transfer of every port after it with TRAP_CAUSE
                         as the APB read (see "Reset"), the reset values of the
-                        trap record, and the program again to the end
+                        trap record, and the program again to the end with the
+                        accumulators written and read out
 ======================= ========================================================
 
 Each case prints its trap points by cause into ``build/top/results.txt``, and
@@ -1498,12 +1544,29 @@ committed outputs with that state:
 - ADDR, BASE and LENGTH of each of the eight address registers,
 - MODE.
 
-The probe also checks that each commit tag follows the previous one, and a
-commit for which the model has no instruction left fails the case. Note that
-the tag check compares the low five bits only (``kTagMask``), while the tag
-has six, and that the committed instruction word is named in the messages but
-not compared. Squashed instructions never commit, so nothing is compared for
-them.
+In the commit cycle itself the probe compares the committed instruction word
+with the one the model returns. nvp_trap's commit port carries only the tag,
+so ``tb_top`` keeps a table of 64 words indexed by the six tag bits. At each
+dispatch handshake of nvp_issue (``disp_valid_i`` and ``disp_ready_o``) it
+writes the UNIT to IMM fields of ``disp_i.uop``, which are the fields of the
+instruction word in the same order, at the tag on ``dispatched_o``, and the
+commit probe reads the entry of the committing tag as ``commit_instr_o``. A
+squashed tag is dispatched again before it can commit, so the entry is always
+that of the last dispatch. The model commits a rejected command and an entry of
+a skipped body as 0, and the design must commit the same word. One difference
+is expected. When the trap record holds a saved element operand, nvp_loop
+dispatches the resumed instruction with SRC 1 and the saved value as S0 (trap
+document, "Resume"). ``tb_top`` therefore also keeps ``disp_i.resume.resumed``
+per tag, and for a resumed instruction after such a trap the harness expects
+SRC 1 where the model's word has SRC 2.
+
+All six tag bits are compared as well. Tags are {phase, slot}, so each commit
+must carry the tag after the previous commit's, modulo 64. The check starts at
+the first commit after a reset and runs on through traps, resumes, aborts and
+later programs, because a squash cuts the window back to the trapping
+instruction and the next dispatch takes its tag again. A commit for which the
+model has no instruction left fails the case. Squashed instructions never
+commit, so nothing is compared for them.
 
 Gate-level simulation
 ---------------------
@@ -1521,7 +1584,8 @@ without ``nvp_top``.
 
 The top-level harness cannot run on the netlist, because it reads state
 inside nvp_top that synthesis does not keep: the commit probe (commit valid
-and tag, loop levels, fill, address registers, mode), the trap controller's
+and tag, the instruction word of each tag at dispatch, loop levels, fill,
+address registers, mode), the trap controller's
 freeze, the MAC operand handshake, and the ``mem_q`` arrays of the RAM models
 through which it fills and compares the TCM and the register file. The
 gate-level testbench ``dv/gate/tb_gate.sv`` drives the ports of nvp_top
