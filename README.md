@@ -160,7 +160,7 @@ laid out yet (see the known issues).
 | Exhaustive angle sweep at 12 bits (VCROT, VROTA, VROTK every index) | 3.47 units of 2^-11, 0.50 of its bound | within the bound | `make test` (unit-cordic_small) |
 | Hyperbolic and linear functions, VLN and VEXP, worst error as a fraction of the specification's bound for each | VHROT 0.44, VHVEC 0.50, VLROT 0.95, VLVEC 0.51, VLN 0.85, VEXP 0.42 | at most 1 | `make test` (unit-cordic) |
 | Trap points, each resumed to the image of the uninterrupted run | 4,780 over 39 top-level cases (protection, binary32, watchpoint, interrupt, halt, abort) | at least 300 | `make test` (trap_*, fp_trap_* and trap_levels cases) |
-| Accumulators compared in all 80 bits against the model, by three readouts at n = 0, 31 and 48 at the end of each run and after an abort at the trap point | 4,329 trap points and 1,113 run ends | every trap point | `make test` (trap cases) |
+| Accumulators compared in all 80 bits against the model, by three readouts at n = 0, 31 and 48 at the end of each run and after an abort at the trap point | 4,432 trap points and 1,113 run ends, and after every ABORT of trap_abort and trap_abort_queues | every trap point (missed in trap_fir and trap_fir_piled, see the known issues) | `make test` (trap cases) |
 | Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case | 20 cycles | at most 32 | `make test` (trap_* and fp_trap_* cases; an assertion in nvp_trap_ctrl also bounds it) |
 | AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
 | AXI4 random traffic at the top level, every R beat and B against a byte memory model | 3,600 write and 3,648 read bursts (121,282 W and 137,585 R beats), no mismatch | no mismatch | `make test` (top-level cases axi_random_1 to _3) |
@@ -172,6 +172,8 @@ laid out yet (see the known issues).
 | Load and store rates of strided and indexed groups | strides of 1 and 3 words at 1.000 cycles a group, 2 at 1.337, 4 at 2.663, 8 at 5.330, 16 and 64 at 12.03 (figures 1, 4/3, 8/3, 16/3 and 12), random indices within 0.2% of the figure, loads and stores alike | the rates of the specification | `make test` (lsu_rates, lsu_store_hold) |
 | DMA beside a running kernel on the same buffers, handed over by STATUS.IDLE | 3 FIR and 4 biquad blocks, 114,688 output bytes read over AXI, all equal to the model | bit-exact | `make test` (fir_double_buffer, biquad_double_buffer) |
 | AXI4 and core accesses meeting on the same words | 1,536 loaded elements, 9,858 AXI-read words of core stores, 810 words written by both, each within the outcomes the specification allows | no other outcome | `make test` (axi_core_words_1 to _3) |
+| AXI4 and core writes on words written by several of each, with AXI reads and core loads beside them | 11,338 AXI-read words (6,200 beside a store not yet seen to land, 2,522 bounded by an earlier read, 272 old and 257 new values beside an AXI write in flight), 1,536 loaded elements, 294 words with at least two core stores and two AXI beats (108 ending with AXI bytes over the last store), each within the outcomes the specification allows | no other outcome | `make test` (axi_core_words_4 to _6) |
+| AXI4 writes abandoned by reset | 12 resets with a write burst past its first beat; every byte outside the abandoned beats intact over AXI and in the RAM arrays; of 9,436 bytes under abandoned beats, 4,483 strobed bytes kept their old value, 2,621 held a taken beat's value, none another value, and the 2,332 strobe-low bytes were unchanged | as the specification states | `make test` (axi_reset_bytes) |
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,506 elements, no mismatch | bit-exact | `make test` (unit-fma) |
 | Unit, top-level, model and accuracy tests | 147 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
@@ -231,11 +233,10 @@ built yet, or a weakness that is known.
   continues at the next address. A read and a write of 256 beats together move
   beats 8 to 255 in 278 and 308 cycles, within the two cycles a beat that the
   specification allows.
-- The specification's rules for several writes to one word and for the order
-  in which AXI sees core stores are not tested beyond one AXI write per shared
-  word (`axi_core_words_1` to `_3`). A read beside a write in flight to the
-  same bytes may return the old or the new value, and the bytes of a write
-  abandoned by reset are not compared.
+- The AXI and core order cases (`axi_core_words_4` to `_6`) take the STATUS
+  read that closes each chunk of commands as the latest point at which a load
+  reads the TCM, because a load can read it after it commits, so their bound
+  for loads is loose by up to one chunk.
 - A load or store group with all eight words in one bank waits for an empty
   bank queue and leaves its bank idle for a cycle, so it takes 12 cycles where
   about 10.7 would do. A load inside the word range of a waiting indexed store
@@ -243,10 +244,6 @@ built yet, or a weakness that is known.
   fault cuts the store's mask. `lsu_rates` bounds strided rates within one
   group period and 4 cycles, looser than the specification's rule, because the
   counter snapshots cannot time single groups.
-- Small duplications in the ready flops: nvp_cmdq and nvp_cmdq_regs each keep
-  their own ready flop, which set at the same edge, and the AXI4 read side
-  builds the next-beat logic of its address generator that only the write
-  side's WREADY uses (about 100 cells).
 - After a squash, QUIESCENT can rise up to eight cycles after the rest has
   landed, while squashed load words leave their bank queues.
 - Around a reduction or a VMVS, nvp_perm leaves at least one idle write cycle
@@ -267,15 +264,22 @@ built yet, or a weakness that is known.
   undecided after 24 minutes with yices and 23 with bitwuzla, and with traps
   it needs invariants of nvp_trap_ctrl that are not written (test plan,
   section "Formal").
-- The top-level commit probe compares the low five of the six commit tag bits
-  and not the committed instruction word.
+- The top-level commit probe reads the committed instruction from a table
+  that the testbench fills at each dispatch, so it sees the instruction as
+  dispatched and not as held inside nvp_trap. The first tag after a reset is
+  taken from the design, because the specification does not give it.
 - The trap cases time a fault entry from the trap controller's internal
   freeze signal. `trap_fir` and `trap_fir_piled` compare the accumulators at
-  every fourth trap point only, and `trap_abort`, `trap_abort_queues` and
-  `trap_reset` do not compare them.
+  every other trap point (65 of 130 and 68 of 135), because a comparison at
+  every point made `trap_fir` about 4.7 times as long. `trap_reset` compares
+  them in the run after each reset, since a reset leaves them unknown.
 - The same-cycle check of the top-level harness inverts the inputs of a cycle
-  (all, or a random half) and so can miss a dependence that shows only at
-  other input values. `pprot_i` is tied to 0 in the harness.
+  in four sets and replaces them with random values in a fifth, so a
+  dependence on one rare input value can still go unseen there (`make elab`
+  checks the paths of the elaborated design).
+- nvp_perm builds at two and four lanes for layout only. Those builds are
+  linted, elaborated and synthesized, never simulated, and the specification
+  covers the eight-lane build alone.
 - The rotator accuracy bounds of the specification are an error budget from
   the arithmetic, not a proof. VLROT reaches 0.95 of its bound and VLN 0.85.
   The equalizer's worst-error bound (20,176 LSB) is loose against the 818 LSB
