@@ -18,8 +18,9 @@ GATE_CONTROL := cmd_ready_o res_valid_o pready_o pslverr_o s_axi_awready_o s_axi
 GATE_VVP := $(GATE_BUILD)/tb_gate.vvp
 GATE_VECTORS := $(GATE_BUILD)/fir_$(GATE_FIR_SEED)_$(GATE_FIR_SAMPLES)
 GATE_TIME := /usr/bin/time -f "%e s elapsed, %M KB peak"
+GATE_TOOLS = $(IVERILOG) $(VVP) /usr/bin/time
 
-.PHONY: gate-inputs gate-fir gate-reset gate-fir-rtl gate-force
+.PHONY: gate-inputs gate-fir gate-reset gate-fir-rtl gate-fir-verilator gate-count-verilator gate-force
 gate-force:
 
 # A netlist given by another path rebuilds the simulation
@@ -29,7 +30,7 @@ $(GATE_BUILD)/netlist.path: gate-force
 
 gate-inputs:
 	@[ -f $(GATE_NETLIST) ] || { echo "missing netlist $(GATE_NETLIST) (make synth writes it)"; exit 1; }
-	@for tool in $(IVERILOG) $(VVP) /usr/bin/time; do command -v $$tool > /dev/null \
+	@for tool in $(GATE_TOOLS); do command -v $$tool > /dev/null \
 	  || { echo "missing tool $$tool"; exit 1; }; done
 	@for model in $(GATE_CELL_MODELS) $(MACRO_MODELS); do [ -f $$model ] \
 	  || { echo "missing model $$model"; exit 1; }; done
@@ -68,11 +69,12 @@ define gate_verdict
 endef
 
 GATE_FIR_LOG := $(GATE_BUILD)/fir_$(GATE_FIR_SEED)_$(GATE_FIR_SAMPLES)
-gate-fir: gate-inputs $(GATE_VVP) $(GATE_VECTORS)/commands.txt
+gate-fir: gate-inputs gate-fir-rtl $(GATE_VVP) $(GATE_VECTORS)/commands.txt
 	@$(GATE_TIME) -o $(GATE_FIR_LOG).time $(VVP) -n $(GATE_VVP) +mode=fir +vectors=$(GATE_VECTORS) \
 	  +max_cycles=$(GATE_MAX_CYCLES) +progress=500 > $(GATE_FIR_LOG).log 2>&1; rc=$$?; \
 	  grep -E "^fir_q31|image written|kernel idle|utilization|^tb_gate" $(GATE_FIR_LOG).log; \
 	  echo "vvp: $$(cat $(GATE_FIR_LOG).time)"; \
+	$(call gate_same_as_rtl,$(GATE_FIR_LOG).log) \
 	$(call gate_verdict,$(GATE_FIR_LOG).log)
 
 gate-reset: gate-inputs $(GATE_VVP)
@@ -85,6 +87,7 @@ gate-reset: gate-inputs $(GATE_VVP)
 # The same testbench and vectors on the RTL in Verilator, which shows that the port-only
 # case passes before the netlist is blamed for a failure
 GATE_RTL_BIN := $(GATE_BUILD)/rtl/Vtb_gate
+GATE_RTL_LOG := $(GATE_BUILD)/rtl/fir_$(GATE_FIR_SEED)_$(GATE_FIR_SAMPLES).log
 $(GATE_RTL_BIN): $(RTL_SRC) $(RTL_F) dv/gate/tb_gate.sv
 	@mkdir -p $(@D)
 	@$(VERILATOR) --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
@@ -94,6 +97,71 @@ $(GATE_RTL_BIN): $(RTL_SRC) $(RTL_F) dv/gate/tb_gate.sv
 
 gate-fir-rtl: $(GATE_RTL_BIN) $(GATE_VECTORS)/commands.txt
 	@$(GATE_RTL_BIN) +mode=fir +vectors=$(GATE_VECTORS) +max_cycles=$(GATE_MAX_CYCLES) $(RUN_FLAGS) \
-	  > $(GATE_BUILD)/rtl/fir.log 2>&1; rc=$$?; \
-	  grep -E "^fir_q31|image written|kernel idle|utilization|^tb_gate" $(GATE_BUILD)/rtl/fir.log; \
-	$(call gate_verdict,$(GATE_BUILD)/rtl/fir.log)
+	  > $(GATE_RTL_LOG) 2>&1; rc=$$?; \
+	  grep -E "^fir_q31|image written|kernel idle|utilization|^tb_gate" $(GATE_RTL_LOG); \
+	$(call gate_verdict,$(GATE_RTL_LOG))
+
+# The netlist must take exactly the cycles of the RTL run and count the same MAC groups
+GATE_TIMING_LINES := ^image written|^kernel idle|utilization|^tb_gate:
+define gate_same_as_rtl
+	if [ $$(grep -cE "$(GATE_TIMING_LINES)" $(GATE_RTL_LOG)) -eq 4 ] && diff \
+	  <(grep -E "$(GATE_TIMING_LINES)" $(GATE_RTL_LOG)) <(grep -E "$(GATE_TIMING_LINES)" $(1)); \
+	  then echo "cycle count and COUNT1/COUNT0 as in the RTL run"; \
+	  else echo "ERROR cycle count or COUNT1/COUNT0 differ from $(GATE_RTL_LOG)"; rc=1; fi;
+endef
+
+# Verilator on the netlist. Verilator skips specify blocks, and the flop and latch models clock
+# on delayed_* nets that only those blocks drive, so the cells come from a copy with each such
+# net tied to its pin. The macros' functional view has no delayed nets and is read as it is.
+GATE_VERILATOR := $(GATE_BUILD)/verilator
+GATE_VERILATOR_CELLS := $(GATE_VERILATOR)/sg13g2_stdcell.v
+GATE_VERILATOR_BIN := $(GATE_VERILATOR)/Vtb_gate
+GATE_VERILATOR_LOG := $(GATE_VERILATOR)/fir_$(GATE_FIR_SEED)_$(GATE_FIR_SAMPLES)
+GATE_JOBS ?= 2
+# Verilator's default joins the C++ into GATE_JOBS files, each far too big for one compiler process
+GATE_OUTPUT_GROUPS ?= 40
+GATE_VERILATOR_FLAGS := --binary --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
+  -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps -DFUNCTIONAL -O2
+
+$(GATE_VERILATOR_CELLS): $(STDCELL_MODEL)/sg13g2_stdcell.v dv/gate/verilator_cells.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/gate/verilator_cells.py $< $@
+
+$(GATE_VERILATOR_BIN): $(wildcard $(GATE_NETLIST)) $(GATE_BUILD)/netlist.path dv/gate/tb_gate.sv \
+  $(GATE_VERILATOR_CELLS)
+	@mkdir -p $(@D)
+	$(GATE_TIME) -o $(GATE_VERILATOR)/build.time $(VERILATOR) $(GATE_VERILATOR_FLAGS) \
+	  --build-jobs $(GATE_JOBS) --output-groups $(GATE_OUTPUT_GROUPS) -Mdir $(@D)/obj \
+	  --top-module tb_gate dv/gate/tb_gate.sv \
+	  $(GATE_NETLIST) $(STDCELL_MODEL)/sg13g2_udp.v $(GATE_VERILATOR_CELLS) $(MACRO_MODELS) \
+	  -o ../Vtb_gate > $(@D)/build.log 2>&1 || { grep -E "%Error" $(@D)/build.log | head -20; \
+	  tail -5 $(@D)/build.log; rm -f $@; exit 1; }
+	@echo "verilator: $$(cat $(GATE_VERILATOR)/build.time)"
+
+gate-fir-verilator: GATE_TOOLS = $(VERILATOR) /usr/bin/time
+gate-fir-verilator: gate-inputs gate-fir-rtl $(GATE_VERILATOR_BIN) $(GATE_VECTORS)/commands.txt
+	@$(GATE_TIME) -o $(GATE_VERILATOR_LOG).time $(GATE_VERILATOR_BIN) +mode=fir \
+	  +vectors=$(GATE_VECTORS) +max_cycles=$(GATE_MAX_CYCLES) +progress=10000 $(RUN_FLAGS) \
+	  > $(GATE_VERILATOR_LOG).log 2>&1; rc=$$?; \
+	  grep -E "^fir_q31|image written|kernel idle|utilization|^tb_gate" $(GATE_VERILATOR_LOG).log; \
+	  echo "Vtb_gate: $$(cat $(GATE_VERILATOR_LOG).time)"; \
+	$(call gate_same_as_rtl,$(GATE_VERILATOR_LOG).log) \
+	$(call gate_verdict,$(GATE_VERILATOR_LOG).log)
+
+# The cell models in Verilator on a small netlist first: nvp_count from make synth UNIT=nvp_count
+# against its RTL under random inputs. The netlist's module is renamed so both can be built.
+GATE_COUNT_NETLIST ?= $(BUILD)/orfs-nvp_count/results/ihp-sg13g2/nvp_count/base/1_2_yosys.v
+GATE_COUNT := $(GATE_VERILATOR)/count
+gate-count-verilator: $(GATE_VERILATOR_CELLS)
+	@[ -f $(GATE_COUNT_NETLIST) ] || { echo "missing netlist $(GATE_COUNT_NETLIST)"; exit 1; }
+	@rm -rf $(GATE_COUNT) && mkdir -p $(GATE_COUNT)
+	@sed 's/^module nvp_count(/module nvp_count_netlist(/' $(GATE_COUNT_NETLIST) > $(GATE_COUNT)/netlist.v
+	@grep -q '^module nvp_count_netlist(' $(GATE_COUNT)/netlist.v \
+	  || { echo "no module nvp_count in $(GATE_COUNT_NETLIST)"; exit 1; }
+	@$(VERILATOR) $(GATE_VERILATOR_FLAGS) -Irtl --build-jobs $(GATE_JOBS) -Mdir $(GATE_COUNT)/obj \
+	  --top-module tb_gate_count rtl/nvp_pkg.sv rtl/nvp_count.sv dv/gate/tb_gate_count.sv \
+	  $(GATE_COUNT)/netlist.v $(STDCELL_MODEL)/sg13g2_udp.v $(GATE_VERILATOR_CELLS) \
+	  -o ../Vtb_gate_count > $(GATE_COUNT)/build.log 2>&1 || { tail -20 $(GATE_COUNT)/build.log; exit 1; }
+	@$(GATE_COUNT)/Vtb_gate_count $(RUN_FLAGS) > $(GATE_COUNT)/run.log 2>&1; rc=$$?; \
+	  grep -E "^tb_gate_count" $(GATE_COUNT)/run.log; \
+	$(call gate_verdict,$(GATE_COUNT)/run.log)

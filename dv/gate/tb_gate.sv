@@ -1,4 +1,4 @@
-// Port-only testbench of nvp_top for the synthesized netlist (Icarus) and the RTL (Verilator)
+// Port-only testbench of nvp_top for the synthesized netlist (Icarus or Verilator) and the RTL
 `timescale 1ns / 1ps
 
 module tb_gate;
