@@ -120,23 +120,38 @@ GATE_VERILATOR_LOG := $(GATE_VERILATOR)/fir_$(GATE_FIR_SEED)_$(GATE_FIR_SAMPLES)
 GATE_JOBS ?= 2
 # Verilator's default joins the C++ into GATE_JOBS files, each far too big for one compiler process
 GATE_OUTPUT_GROUPS ?= 40
-GATE_VERILATOR_FLAGS := --binary --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
+GATE_VERILATOR_FLAGS := --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
   -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps -DFUNCTIONAL -O2
 
 $(GATE_VERILATOR_CELLS): $(STDCELL_MODEL)/sg13g2_stdcell.v dv/gate/verilator_cells.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/gate/verilator_cells.py $< $@
 
-$(GATE_VERILATOR_BIN): $(wildcard $(GATE_NETLIST)) $(GATE_BUILD)/netlist.path dv/gate/tb_gate.sv \
-  $(GATE_VERILATOR_CELLS)
+# A netlist copy whose instances use numbered copies of the cell models, to keep Verilator's
+# inlining from taking the square of the instances per cell type
+GATE_COPY_CELLS := $(GATE_VERILATOR)/sg13g2_stdcell_copies.v
+GATE_COPY_NETLIST := $(GATE_VERILATOR)/netlist.v
+$(GATE_COPY_NETLIST): $(wildcard $(GATE_NETLIST)) $(GATE_BUILD)/netlist.path \
+  $(STDCELL_MODEL)/sg13g2_stdcell.v dv/gate/verilator_cells.py
 	@mkdir -p $(@D)
-	$(GATE_TIME) -o $(GATE_VERILATOR)/build.time $(VERILATOR) $(GATE_VERILATOR_FLAGS) \
-	  --build-jobs $(GATE_JOBS) --output-groups $(GATE_OUTPUT_GROUPS) -Mdir $(@D)/obj \
-	  --top-module tb_gate dv/gate/tb_gate.sv \
-	  $(GATE_NETLIST) $(STDCELL_MODEL)/sg13g2_udp.v $(GATE_VERILATOR_CELLS) $(MACRO_MODELS) \
+	$(PYTHON) dv/gate/verilator_cells.py $(STDCELL_MODEL)/sg13g2_stdcell.v $(GATE_COPY_CELLS) \
+	  --netlist $(GATE_NETLIST) $@
+
+# The C++ is compiled only after Verilator has exited, so that its memory (8.6 GB on the
+# whole design) is free for the compiler
+$(GATE_VERILATOR_BIN): $(GATE_COPY_NETLIST) dv/gate/tb_gate.sv
+	@mkdir -p $(@D)
+	@rm -rf $(@D)/obj
+	$(GATE_TIME) -o $(GATE_VERILATOR)/verilate.time $(VERILATOR) --cc --exe --main $(GATE_VERILATOR_FLAGS) \
+	  --output-groups $(GATE_OUTPUT_GROUPS) -Mdir $(@D)/obj --top-module tb_gate dv/gate/tb_gate.sv \
+	  $(GATE_COPY_NETLIST) $(STDCELL_MODEL)/sg13g2_udp.v $(GATE_COPY_CELLS) $(MACRO_MODELS) \
 	  -o ../Vtb_gate > $(@D)/build.log 2>&1 || { grep -E "%Error" $(@D)/build.log | head -20; \
-	  tail -5 $(@D)/build.log; rm -f $@; exit 1; }
-	@echo "verilator: $$(cat $(GATE_VERILATOR)/build.time)"
+	  tail -5 $(@D)/build.log; exit 1; }
+	@echo "verilator: $$(cat $(GATE_VERILATOR)/verilate.time)"
+	$(GATE_TIME) -o $(GATE_VERILATOR)/compile.time $(MAKE) --no-print-directory -C $(@D)/obj \
+	  -f Vtb_gate.mk -j $(GATE_JOBS) >> $(@D)/build.log 2>&1 || { grep -E "error" $(@D)/build.log \
+	  | head -20; rm -f $@; exit 1; }
+	@echo "c++: $$(cat $(GATE_VERILATOR)/compile.time)"
 
 gate-fir-verilator: GATE_TOOLS = $(VERILATOR) /usr/bin/time
 gate-fir-verilator: gate-inputs gate-fir-rtl $(GATE_VERILATOR_BIN) $(GATE_VECTORS)/commands.txt
@@ -158,7 +173,7 @@ gate-count-verilator: $(GATE_VERILATOR_CELLS)
 	@sed 's/^module nvp_count(/module nvp_count_netlist(/' $(GATE_COUNT_NETLIST) > $(GATE_COUNT)/netlist.v
 	@grep -q '^module nvp_count_netlist(' $(GATE_COUNT)/netlist.v \
 	  || { echo "no module nvp_count in $(GATE_COUNT_NETLIST)"; exit 1; }
-	@$(VERILATOR) $(GATE_VERILATOR_FLAGS) -Irtl --build-jobs $(GATE_JOBS) -Mdir $(GATE_COUNT)/obj \
+	@$(VERILATOR) --binary $(GATE_VERILATOR_FLAGS) -Irtl --build-jobs $(GATE_JOBS) -Mdir $(GATE_COUNT)/obj \
 	  --top-module tb_gate_count rtl/nvp_pkg.sv rtl/nvp_count.sv dv/gate/tb_gate_count.sv \
 	  $(GATE_COUNT)/netlist.v $(STDCELL_MODEL)/sg13g2_udp.v $(GATE_VERILATOR_CELLS) \
 	  -o ../Vtb_gate_count > $(GATE_COUNT)/build.log 2>&1 || { tail -20 $(GATE_COUNT)/build.log; exit 1; }

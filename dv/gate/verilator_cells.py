@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
 """Writes a copy of the PDK's standard-cell models for Verilator, with every delayed_<pin> net
-tied to its pin, because only the specify blocks that Verilator ignores drive those nets."""
+tied to its pin, because only the specify blocks that Verilator ignores drive those nets.
+With --netlist it also writes a copy of a netlist whose instances are spread over numbered
+copies of each cell model, see split_netlist."""
 
+import argparse
 import re
 import sys
 
@@ -32,10 +35,45 @@ def aliases(name, body):
     return sorted(declared)
 
 
+def split_netlist(models, source, target, copies):
+    # Verilator 5.052 decides inlining per instance with a walk over every instance of the
+    # same module, so its time grows with the square of the instances per cell type (nearly
+    # an hour on nvp_top). Instances are dealt round-robin over identical numbered copies.
+    names = set(MODULE.findall(models))
+    seen = {}
+
+    def rename(match):
+        name = match.group(2)
+        if name not in names:
+            return match.group(0)
+        index = seen.get(name, 0)
+        seen[name] = index + 1
+        copy = index % copies
+        return match.group(1) + (name if copy == 0 else f"{name}__{copy}") + match.group(3)
+
+    with open(source) as file:
+        text = file.read()
+    text = re.sub(r"^(\s+)(sg13g2_\w+)(\s)", rename, text, flags=re.MULTILINE)
+    with open(target, "w") as file:
+        file.write(text)
+
+    extra = []
+    for match in re.finditer(r"^module\s+(\w+)\b.*?^endmodule\n", models, re.DOTALL | re.MULTILINE):
+        for copy in range(1, copies):
+            extra.append(match.group(0).replace(f"module {match.group(1)}",
+                                                f"module {match.group(1)}__{copy}", 1))
+    print(f"{target}: {sum(seen.values())} cell instances over {copies} copies of each model")
+    return "".join(extra)
+
+
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: verilator_cells.py SG13G2_STDCELL_V OUTPUT_V")
-    source, target = sys.argv[1:]
+    parser = argparse.ArgumentParser()
+    parser.add_argument("cells")
+    parser.add_argument("output")
+    parser.add_argument("--netlist", nargs=2, metavar=("SOURCE", "TARGET"))
+    parser.add_argument("--copies", type=int, default=16)
+    arguments = parser.parse_args()
+    source, target = arguments.cells, arguments.output
     with open(source) as file:
         text = file.read()
 
@@ -69,9 +107,12 @@ def main():
 
     if modules == 0 or tied == 0:
         sys.exit(f"{source}: no cell with delayed nets found, the model layout is not the one expected")
+    models = "".join(pieces)
+    if arguments.netlist:
+        models += split_netlist(models, *arguments.netlist, arguments.copies)
     with open(target, "w") as file:
         file.write(f"// Written by dv/gate/verilator_cells.py from {source}\n")
-        file.write("".join(pieces))
+        file.write(models)
     print(f"{target}: {modules} cells, delayed nets tied to their pins in {tied}")
 
 
