@@ -119,7 +119,7 @@ GATE_VERILATOR_BIN := $(GATE_VERILATOR)/Vtb_gate
 GATE_VERILATOR_LOG := $(GATE_VERILATOR)/fir_$(GATE_FIR_SEED)_$(GATE_FIR_SAMPLES)
 GATE_JOBS ?= 2
 # Verilator's default joins the C++ into GATE_JOBS files, each far too big for one compiler process
-GATE_OUTPUT_GROUPS ?= 40
+GATE_OUTPUT_GROUPS ?= 80
 GATE_VERILATOR_FLAGS := --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
   -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps -DFUNCTIONAL -O2
 

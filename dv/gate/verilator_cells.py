@@ -71,7 +71,7 @@ def main():
     parser.add_argument("cells")
     parser.add_argument("output")
     parser.add_argument("--netlist", nargs=2, metavar=("SOURCE", "TARGET"))
-    parser.add_argument("--copies", type=int, default=16)
+    parser.add_argument("--copies", type=int, default=256)
     arguments = parser.parse_args()
     source, target = arguments.cells, arguments.output
     with open(source) as file:
