@@ -1362,15 +1362,16 @@ Gate-level simulation
 ---------------------
 
 ``make gate-fir`` and ``make gate-reset`` run the synthesized netlist of
-nvp_top in Icarus, outside CI. They take the netlist that ``make synth``
+nvp_top in Icarus, and ``make gate-fir-verilator`` runs the FIR case on it in
+Verilator, all outside CI. They take the netlist that ``make synth``
 writes, ``build/orfs/results/ihp-sg13g2/nvp/base/1_2_yosys.v`` (the flow's
 only Verilog netlist, with the 67 SRAM macros as instances), or another one
 given as ``GATE_NETLIST``. The cells run on the PDK's models in
 ``libs.ref/sg13g2_stdcell/verilog`` and the macros on their functional view
 (the Makefile's ``MACRO_MODELS``). The specify blocks are left out
-(``-gno-specify``), so the netlist runs with zero delay and no timing check.
-Both targets fail on a missing netlist, tool or model, and on a netlist
-without ``nvp_top``.
+(``-gno-specify`` in Icarus, ignored by Verilator) and no SDF is read, so
+the netlist runs with zero delay and no timing check. Every target fails on
+a missing netlist, tool or model, and on a netlist without ``nvp_top``.
 
 The top-level harness cannot run on the netlist, because it reads state
 inside nvp_top that synthesis does not keep: the commit probe (commit valid
@@ -1408,10 +1409,16 @@ As in the RTL case, the testbench checks the reset values over APB, ID, a
 refused IRQ_EN write, the refused MODE and FLAGS writes while the kernel runs,
 FLAGS in the access after STATUS.IDLE, every result, and IRQ_STATUS. Every
 control output must also be known (0 or 1) in every cycle after reset, and
-``irq_o`` must stay low. The MAC utilization comes from COUNT1 and COUNT0 and
-is printed, not checked. ``make gate-fir-rtl`` runs the same testbench and
-vectors on the RTL in Verilator, to show that the port-only case passes
-before a failure is blamed on the netlist.
+``irq_o`` must stay low.
+
+``make gate-fir-rtl`` runs the same testbench and vectors on the RTL in
+Verilator, to show that the port-only case passes before a failure is blamed
+on the netlist. ``gate-fir`` and ``gate-fir-verilator`` run it first and then
+compare four printed lines of the netlist run with those of the RTL run of
+the same seed and block: the cycles taken by the AXI image, the cycle at which
+the kernel is idle, the MAC utilization from COUNT1 and COUNT0, and the total
+cycle count. They must be equal. The model has no cycle timing, so these
+figures come from the RTL and show only that the netlist keeps its timing.
 
 gate-reset
 ~~~~~~~~~~
@@ -1427,11 +1434,69 @@ every control output must be known. The control outputs are ``cmd_ready_o``,
 testbench lists the flops and macro outputs of its combinational fan-in that
 are unknown. ``dv/gate/x_cone.py`` finds them in the netlist before the build.
 
+Verilator
+~~~~~~~~~
+
+``make gate-fir-verilator`` builds ``tb_gate.sv`` with the netlist under
+Verilator 5.052 (``--binary --timing``) and runs the ``gate-fir`` vectors and
+checks. The PDK's flop and latch models do not clock on their pins. Their
+UDPs take ``delayed_CLK``, ``delayed_D``, ``delayed_RESET_B`` and the like,
+which only the ``$setuphold`` and ``$recrem`` checks in the specify blocks
+drive. Icarus ties these nets to the pins when specify blocks are left out,
+but Verilator ignores specify blocks and leaves the nets undriven, and the
+flops never capture. ``dv/gate/verilator_cells.py`` therefore writes a copy
+of ``sg13g2_stdcell.v`` to ``build/gate/verilator`` with ``assign delayed_D
+= D;`` and so on for every such net (16 of the 84 cells). It stops when a
+delayed net has no input pin of the same name or is already driven. The PDK
+is left as it is and the copy is not committed. The SRAM macros need no
+copy, because their functional view clocks on the pins and only their timing
+view has ``*_DELAY`` nets.
+
+Verilator 5.052 decides for every instance whether to inline it, and each
+decision walks the list of all instances of the same module. On nvp_top, with
+up to a few hundred thousand instances of one cell type, that walk alone kept
+Verilator busy for more than 45 minutes. The same script therefore also writes
+a copy of the netlist whose instances are dealt in turn over 256 identical,
+numbered copies of each cell model (``sg13g2_nand2_1__3`` and so on). On the
+nvp_lsu netlist this took the inlining step from 42 s to 4.4 s. Note that 16
+copies were not enough for nvp_top, where the walk was still running after 13
+minutes, because the long lists no longer fit in the cache.
+
+Verilator has two states. Flops without reset and the macros' memories start
+at random values (``+verilator+rand+reset+2``), so the check that every
+control output is known cannot fail in this build. The reset from X
+therefore stays with ``make gate-reset`` in Icarus.
+
+We tried the approach first on a small netlist. ``make
+gate-count-verilator`` takes the netlist of ``make synth UNIT=nvp_count``,
+renames its module, and runs it in lockstep with the RTL of nvp_count under
+random inputs for 20,000 cycles (``dv/gate/tb_gate_count.sv``). Every counter
+and ``frozen_o`` must match in every cycle, and the counters must be above
+zero in at least half of the cycles so that the comparison is not empty.
+
+================================================ ===========================
+Run of ``make gate-count-verilator``             Result
+================================================ ===========================
+Netlist as synthesized (3,787 cells, 364 flops)  Passed
+Same netlist on the PDK's own cell models,       Failed from cycle 9, the
+built by hand                                    flops keep their start values
+Copy with one ``sg13g2_xnor2_1`` of a counter    Failed, counter 0 off by
+adder made an ``sg13g2_xor2_1``                  0x40000000 from cycle 18
+Copy with the two inputs of the                  Failed, counters differ
+``sg13g2_nand2b_1`` of the freeze control        from cycle 35
+swapped
+================================================ ===========================
+
+The two changed netlists are deliberate test faults in copies under
+``/tmp``, given as ``GATE_COUNT_NETLIST``. The product has no switch for
+them, and the build on the PDK's own models was made by hand.
+
 Results
 ~~~~~~~
 
-The netlist was the one ``make synth`` wrote from this tree's RTL, 938,252
-cells (73,689 of them flops) and 67 macros. Icarus 13 ran on a machine shared
+The Icarus runs in the first table were made on an earlier netlist, 938,252
+cells (73,689 of them flops) and 67 macros, synthesized before the signed
+readout shift and the flop readies. Icarus 13 ran on a machine shared
 with other jobs, at a load of about 20 on 8 cores, so the times are upper
 bounds. Note that the build needs about 9 GB of free memory, so we start it
 only when that much is free.
@@ -1466,9 +1531,33 @@ the reset synchronizer and the AXI read buffer of nvp_tcm_axi_read. After the
 real reset, ``res_data_o`` and ``s_axi_rdata_o`` are still wholly unknown, as
 expected of data without reset, so the run does start from X.
 
-Verilator was not tried on the netlist. The PDK's flop models take their
-clock and data through the delayed nets of their specify blocks, which
-Verilator ignores, so a Verilator build would need cell models of its own.
+The Verilator runs were made on the netlist of this tree's RTL, 935,297 cells
+(73,622 of them flops) and 67 macros, at a load of 20 to 27 on 8 cores.
+
+============================================== ================================
+Run                                            Result
+============================================== ================================
+Verilation of nvp_top, no model copies         8.6 GB, still in the inlining
+                                               walk after 45 min, stopped
+Verilation of nvp_top, 16 model copies         8.6 GB, still in the inlining
+                                               walk after 13 min, stopped
+Verilation of nvp_top, 256 model copies        Out of the inlining walk within
+(``make gate-fir-verilator``, ``GATE_JOBS=3``) 4.5 min, then 15.4 GB and rising
+                                               after 5 min, stopped by us when
+                                               the machine had 2.5 GB left
+Verilation of nvp_lsu (109,628 cells)          156 s, 2.56 GB peak (no copies),
+                                               136 s and 3.12 GB (256 copies)
+Verilation of nvp_cmdq (17,992 cells)          18 s, 0.48 GB peak
+============================================== ================================
+
+Verilator's memory grows with the cells at about 23 KB a cell, so nvp_top
+needs about 22 GB, more than the 23 GB machine has beside its other jobs.
+``make gate-fir-verilator`` has therefore not run on nvp_top here, and no
+cycle rate was measured. The C++ would be about 1 GB (the nvp_lsu model has
+128 MB), and one 750 KB file takes about 3 s to compile, so the compile
+would need about an hour of CPU time on top. A machine with about 32 GB free
+should build it. Verilator's hierarchical mode, which verilates each unit on
+its own, could lower the peak but was not tried.
 
 Not run
 ~~~~~~~

@@ -118,7 +118,7 @@ GATE_VERILATOR_CELLS := $(GATE_VERILATOR)/sg13g2_stdcell.v
 GATE_VERILATOR_BIN := $(GATE_VERILATOR)/Vtb_gate
 GATE_VERILATOR_LOG := $(GATE_VERILATOR)/fir_$(GATE_FIR_SEED)_$(GATE_FIR_SAMPLES)
 GATE_JOBS ?= 2
-# Verilator's default joins the C++ into GATE_JOBS files, each far too big for one compiler process
+# Verilator's default joins the C++ into one file per build job, far too big for one compiler
 GATE_OUTPUT_GROUPS ?= 80
 GATE_VERILATOR_FLAGS := --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
   -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps -DFUNCTIONAL -O2
@@ -137,8 +137,8 @@ $(GATE_COPY_NETLIST): $(wildcard $(GATE_NETLIST)) $(GATE_BUILD)/netlist.path \
 	$(PYTHON) dv/gate/verilator_cells.py $(STDCELL_MODEL)/sg13g2_stdcell.v $(GATE_COPY_CELLS) \
 	  --netlist $(GATE_NETLIST) $@
 
-# The C++ is compiled only after Verilator has exited, so that its memory (8.6 GB on the
-# whole design) is free for the compiler
+# The C++ is compiled only after Verilator has exited, so that its memory (more than 15 GB
+# on nvp_top) is free for the compiler
 $(GATE_VERILATOR_BIN): $(GATE_COPY_NETLIST) dv/gate/tb_gate.sv
 	@mkdir -p $(@D)
 	@rm -rf $(@D)/obj
