@@ -1438,8 +1438,8 @@ Verilator
 ~~~~~~~~~
 
 ``make gate-fir-verilator`` builds ``tb_gate.sv`` with the netlist under
-Verilator 5.052 (``--binary --timing``) and runs the ``gate-fir`` vectors and
-checks. The PDK's flop and latch models do not clock on their pins. Their
+Verilator 5.052 (``--timing``) and runs the ``gate-fir`` vectors and checks.
+The C++ is compiled only once Verilator has exited, to free its memory first. The PDK's flop and latch models do not clock on their pins. Their
 UDPs take ``delayed_CLK``, ``delayed_D``, ``delayed_RESET_B`` and the like,
 which only the ``$setuphold`` and ``$recrem`` checks in the specify blocks
 drive. Icarus ties these nets to the pins when specify blocks are left out,
@@ -1457,7 +1457,9 @@ decision walks the list of all instances of the same module. On nvp_top, with
 up to a few hundred thousand instances of one cell type, that walk alone kept
 Verilator busy for more than 45 minutes. The same script therefore also writes
 a copy of the netlist whose instances are dealt in turn over 256 identical,
-numbered copies of each cell model (``sg13g2_nand2_1__3`` and so on). On the
+numbered copies of each cell model (``sg13g2_nand2_1__3`` and so on), and
+Verilator reads ``build/gate/verilator/netlist.v`` and
+``sg13g2_stdcell_copies.v`` instead of the originals. On the
 nvp_lsu netlist this took the inlining step from 42 s to 4.4 s. Note that 16
 copies were not enough for nvp_top, where the walk was still running after 13
 minutes, because the long lists no longer fit in the cache.
@@ -1472,7 +1474,8 @@ gate-count-verilator`` takes the netlist of ``make synth UNIT=nvp_count``,
 renames its module, and runs it in lockstep with the RTL of nvp_count under
 random inputs for 20,000 cycles (``dv/gate/tb_gate_count.sv``). Every counter
 and ``frozen_o`` must match in every cycle, and the counters must be above
-zero in at least half of the cycles so that the comparison is not empty.
+zero in at least half of the cycles so that the comparison is not empty. The
+netlist goes through the same script and model copies as nvp_top.
 
 ================================================ ===========================
 Run of ``make gate-count-verilator``             Result
@@ -1481,9 +1484,9 @@ Netlist as synthesized (3,787 cells, 364 flops)  Passed
 Same netlist on the PDK's own cell models,       Failed from cycle 9, the
 built by hand                                    flops keep their start values
 Copy with one ``sg13g2_xnor2_1`` of a counter    Failed, counter 0 off by
-adder made an ``sg13g2_xor2_1``                  0x40000000 from cycle 18
-Copy with the two inputs of the                  Failed, counters differ
-``sg13g2_nand2b_1`` of the freeze control        from cycle 35
+adder made an ``sg13g2_xor2_1``                  0x40000000 from cycle 2
+Copy with the two inputs of the                  Failed, ``frozen_o`` and the
+``sg13g2_nand2b_1`` of the freeze control        counters differ from cycle 26
 swapped
 ================================================ ===========================
 

@@ -114,7 +114,6 @@ endef
 # on delayed_* nets that only those blocks drive, so the cells come from a copy with each such
 # net tied to its pin. The macros' functional view has no delayed nets and is read as it is.
 GATE_VERILATOR := $(GATE_BUILD)/verilator
-GATE_VERILATOR_CELLS := $(GATE_VERILATOR)/sg13g2_stdcell.v
 GATE_VERILATOR_BIN := $(GATE_VERILATOR)/Vtb_gate
 GATE_VERILATOR_LOG := $(GATE_VERILATOR)/fir_$(GATE_FIR_SEED)_$(GATE_FIR_SAMPLES)
 GATE_JOBS ?= 2
@@ -122,10 +121,6 @@ GATE_JOBS ?= 2
 GATE_OUTPUT_GROUPS ?= 80
 GATE_VERILATOR_FLAGS := --timing --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
   -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps -DFUNCTIONAL -O2
-
-$(GATE_VERILATOR_CELLS): $(STDCELL_MODEL)/sg13g2_stdcell.v dv/gate/verilator_cells.py
-	@mkdir -p $(@D)
-	$(PYTHON) dv/gate/verilator_cells.py $< $@
 
 # A netlist copy whose instances use numbered copies of the cell models, to keep Verilator's
 # inlining from taking the square of the instances per cell type
@@ -164,18 +159,21 @@ gate-fir-verilator: gate-inputs gate-fir-rtl $(GATE_VERILATOR_BIN) $(GATE_VECTOR
 	$(call gate_verdict,$(GATE_VERILATOR_LOG).log)
 
 # The cell models in Verilator on a small netlist first: nvp_count from make synth UNIT=nvp_count
-# against its RTL under random inputs. The netlist's module is renamed so both can be built.
+# against its RTL under random inputs, with the same model copies as nvp_top. The netlist's
+# module is renamed so both can be built.
 GATE_COUNT_NETLIST ?= $(BUILD)/orfs-nvp_count/results/ihp-sg13g2/nvp_count/base/1_2_yosys.v
 GATE_COUNT := $(GATE_VERILATOR)/count
-gate-count-verilator: $(GATE_VERILATOR_CELLS)
+gate-count-verilator:
 	@[ -f $(GATE_COUNT_NETLIST) ] || { echo "missing netlist $(GATE_COUNT_NETLIST)"; exit 1; }
 	@rm -rf $(GATE_COUNT) && mkdir -p $(GATE_COUNT)
-	@sed 's/^module nvp_count(/module nvp_count_netlist(/' $(GATE_COUNT_NETLIST) > $(GATE_COUNT)/netlist.v
-	@grep -q '^module nvp_count_netlist(' $(GATE_COUNT)/netlist.v \
+	@sed 's/^module nvp_count(/module nvp_count_netlist(/' $(GATE_COUNT_NETLIST) > $(GATE_COUNT)/renamed.v
+	@grep -q '^module nvp_count_netlist(' $(GATE_COUNT)/renamed.v \
 	  || { echo "no module nvp_count in $(GATE_COUNT_NETLIST)"; exit 1; }
+	@$(PYTHON) dv/gate/verilator_cells.py $(STDCELL_MODEL)/sg13g2_stdcell.v $(GATE_COUNT)/cells.v \
+	  --netlist $(GATE_COUNT)/renamed.v $(GATE_COUNT)/netlist.v
 	@$(VERILATOR) --binary $(GATE_VERILATOR_FLAGS) -Irtl --build-jobs $(GATE_JOBS) -Mdir $(GATE_COUNT)/obj \
 	  --top-module tb_gate_count rtl/nvp_pkg.sv rtl/nvp_count.sv dv/gate/tb_gate_count.sv \
-	  $(GATE_COUNT)/netlist.v $(STDCELL_MODEL)/sg13g2_udp.v $(GATE_VERILATOR_CELLS) \
+	  $(GATE_COUNT)/netlist.v $(STDCELL_MODEL)/sg13g2_udp.v $(GATE_COUNT)/cells.v \
 	  -o ../Vtb_gate_count > $(GATE_COUNT)/build.log 2>&1 || { tail -20 $(GATE_COUNT)/build.log; exit 1; }
 	@$(GATE_COUNT)/Vtb_gate_count $(RUN_FLAGS) > $(GATE_COUNT)/run.log 2>&1; rc=$$?; \
 	  grep -E "^tb_gate_count" $(GATE_COUNT)/run.log; \
