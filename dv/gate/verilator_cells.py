@@ -37,8 +37,8 @@ def aliases(name, body):
 
 def split_netlist(models, source, target, copies):
     # Verilator 5.052 decides inlining per instance with a walk over every instance of the
-    # same module, so its time grows with the square of the instances per cell type (nearly
-    # an hour on nvp_top). Instances are dealt round-robin over identical numbered copies.
+    # same module, so its time grows with the square of the instances per cell type (over 45
+    # minutes on nvp_top). Instances are dealt round-robin over identical numbered copies.
     names = set(MODULE.findall(models))
     seen = {}
 
