@@ -1551,16 +1551,24 @@ Verilation of nvp_top, 256 model copies        Out of the inlining walk within
 Verilation of nvp_lsu (109,628 cells)          156 s, 2.56 GB peak (no copies),
                                                136 s and 3.12 GB (256 copies)
 Verilation of nvp_cmdq (17,992 cells)          18 s, 0.48 GB peak
+nvp_lsu with random inputs, C++ compile        147 MB of C++ in 346 s with 3
+(256 copies, ``GATE_OUTPUT_GROUPS=80``)        jobs, 0.55 GB per compiler
+nvp_lsu with random inputs, run                20,004 cycles in 45 s, about 440
+                                               cycles a second
 ============================================== ================================
 
-Verilator's memory grows with the cells at about 23 KB a cell, so nvp_top
-needs about 22 GB, more than the 23 GB machine has beside its other jobs.
-``make gate-fir-verilator`` has therefore not run on nvp_top here, and no
-cycle rate was measured. The C++ would be about 1 GB (the nvp_lsu model has
-128 MB), and one 750 KB file takes about 3 s to compile, so the compile
-would need about an hour of CPU time on top. A machine with about 32 GB free
-should build it. Verilator's hierarchical mode, which verilates each unit on
-its own, could lower the peak but was not tried.
+The nvp_lsu runs used a throwaway testbench that drives every input of the
+unit's netlist with random values each cycle and folds its outputs into a
+checksum, so that no logic is pruned. Verilator's memory grows with the cells
+at about 23 KB a cell, so nvp_top needs about 22 GB, more than the 23 GB
+machine has beside its other jobs. ``make gate-fir-verilator`` has therefore
+not run on nvp_top here, and no cycle rate was measured on it. Scaled by the
+cells from nvp_lsu, the build would take about 25 minutes in Verilator and 50
+minutes in the compiler with 3 jobs, and the model would run at about 50
+cycles a second, so the whole block (155,083 cycles) would take about 50
+minutes against 25 hours in Icarus. These are estimates, not measurements. A
+machine with about 32 GB free should build it. Verilator's hierarchical mode,
+which verilates each unit on its own, could lower the peak but was not tried.
 
 Not run
 ~~~~~~~
