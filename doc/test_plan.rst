@@ -1563,7 +1563,7 @@ checksum, so that no logic is pruned. Verilator's memory grows with the cells
 at about 23 KB a cell, so nvp_top needs about 22 GB, more than the 23 GB
 machine has beside its other jobs. ``make gate-fir-verilator`` has therefore
 not run on nvp_top here, and no cycle rate was measured on it. Scaled by the
-cells from nvp_lsu, the build would take about 25 minutes in Verilator and 50
+cells from nvp_lsu, the build would take about 20 minutes in Verilator and 50
 minutes in the compiler with 3 jobs, and the model would run at about 50
 cycles a second, so the whole block (155,083 cycles) would take about 50
 minutes against 25 hours in Icarus. These are estimates, not measurements. A
