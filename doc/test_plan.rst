@@ -1575,7 +1575,8 @@ Not run
 
 Timing (no SDF is read and the routed netlist is not simulated), the other
 top-level cases, equivalence checking against the RTL, the register file
-image, and the data outputs' values after reset.
+image, the data outputs' values after reset, and ``make gate-fir-verilator``
+on nvp_top, which needs more memory than this machine has free.
 
 Coverage
 --------
