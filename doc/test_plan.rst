@@ -1534,12 +1534,18 @@ the reset synchronizer and the AXI read buffer of nvp_tcm_axi_read. After the
 real reset, ``res_data_o`` and ``s_axi_rdata_o`` are still wholly unknown, as
 expected of data without reset, so the run does start from X.
 
-The Verilator runs were made on the netlist of this tree's RTL, 935,297 cells
+The runs below were made on the netlist of this tree's RTL, 935,297 cells
 (73,622 of them flops) and 67 macros, at a load of 20 to 27 on 8 cores.
 
 ============================================== ================================
 Run                                            Result
 ============================================== ================================
+``make gate-fir GATE_FIR_SAMPLES=1`` (Icarus)  Passed, 10,951 cycles in 28 min
+                                               (build 51 s, 9.1 GB), cycle
+                                               count and COUNT1/COUNT0 (2,064
+                                               of 2,241) equal to the RTL run
+``make gate-fir-rtl``                          Passed, 155,083 cycles, COUNT1
+                                               132,096 of COUNT0 140,211
 Verilation of nvp_top, no model copies         8.6 GB, still in the inlining
                                                walk after 45 min, stopped
 Verilation of nvp_top, 16 model copies         8.6 GB, still in the inlining
