@@ -39,6 +39,41 @@ module nvp_lsu_check
 
   localparam int unsigned LevelW = NVP_LANE_W;
 
+  // Region and watchpoint terms shared by the lanes
+  // Alignment and range win over a region or a watchpoint in every lane, so
+  // these compares only need to be right for an aligned word inside the TCM.
+  // Each lane compares its word bits, and the other bits of each register are
+  // folded in once here.
+  localparam int unsigned HighW = 32 - NVP_TCM_ADDR_W;
+
+  logic [NVP_PROT_REGIONS-1:0] region_armed;
+  logic [NVP_PROT_REGIONS-1:0] limit_above;
+  logic [NVP_PROT_REGIONS-1:0][NVP_TCM_ADDR_W-1:0] region_base;
+  logic [NVP_PROT_REGIONS-1:0][NVP_TCM_ADDR_W-1:0] region_limit;
+  logic [NVP_WATCHPOINTS-1:0] watch_armed;
+  nvp_lsu_word_t [NVP_WATCHPOINTS-1:0] watch_word;
+  nvp_lsu_word_t [NVP_WATCHPOINTS-1:0] watch_mask;
+
+  always_comb begin
+    for (int r = 0; r < NVP_PROT_REGIONS; r++) begin
+      region_armed[r] = prot_i[r].enable &&
+          (in_info_i.store ? prot_i[r].deny_store : prot_i[r].deny_load) &&
+          (prot_i[r].base[31:NVP_TCM_ADDR_W] == '0);
+      limit_above[r] = prot_i[r].limit[31:NVP_TCM_ADDR_W] != '0;
+      region_base[r] = prot_i[r].base[NVP_TCM_ADDR_W-1:0];
+      region_limit[r] = prot_i[r].limit[NVP_TCM_ADDR_W-1:0];
+    end
+    for (int w = 0; w < NVP_WATCHPOINTS; w++) begin
+      watch_armed[w] = watch_i[w].enable &&
+          (in_info_i.store ? watch_i[w].on_store : watch_i[w].on_load) &&
+          ((watch_i[w].addr[31:NVP_TCM_ADDR_W] & watch_i[w].mask[31:NVP_TCM_ADDR_W]) ==
+           HighW'(0)) &&
+          ((watch_i[w].addr[1:0] & watch_i[w].mask[1:0]) == 2'b00);
+      watch_word[w] = watch_i[w].addr[NVP_TCM_ADDR_W-1:2];
+      watch_mask[w] = watch_i[w].mask[NVP_TCM_ADDR_W-1:2];
+    end
+  end
+
   // Per-lane checks
   logic [NVP_LANES-1:0] misaligned;
   logic [NVP_LANES-1:0] outside;
@@ -46,24 +81,24 @@ module nvp_lsu_check
   logic [NVP_LANES-1:0] watched;
   logic [NVP_LANES-1:0] prot_fail;
   logic [NVP_LANES-1:0] watch_hit;
+  nvp_lsu_word_t [NVP_LANES-1:0] word;
   nvp_fault_e [NVP_LANES-1:0] lane_detail;
 
   always_comb begin
     for (int lane = 0; lane < NVP_LANES; lane++) begin
+      word[lane] = in_addr_i[lane][NVP_TCM_ADDR_W-1:2];
       misaligned[lane] = in_addr_i[lane][1:0] != 2'b00;
       outside[lane] = in_addr_i[lane][31:NVP_TCM_ADDR_W] != '0;
       refused[lane] = 1'b0;
       for (int r = 0; r < NVP_PROT_REGIONS; r++) begin
-        if (prot_i[r].enable && (in_addr_i[lane] >= prot_i[r].base) &&
-            (in_addr_i[lane] < prot_i[r].limit) &&
-            (in_info_i.store ? prot_i[r].deny_store : prot_i[r].deny_load)) begin
+        if (region_armed[r] && ({word[lane], 2'b00} >= region_base[r]) &&
+            (limit_above[r] || ({word[lane], 2'b00} < region_limit[r]))) begin
           refused[lane] = 1'b1;
         end
       end
       watched[lane] = 1'b0;
       for (int w = 0; w < NVP_WATCHPOINTS; w++) begin
-        if (watch_i[w].enable && (((in_addr_i[lane] ^ watch_i[w].addr) & watch_i[w].mask) == '0) &&
-            (in_info_i.store ? watch_i[w].on_store : watch_i[w].on_load)) begin
+        if (watch_armed[w] && (((word[lane] ^ watch_word[w]) & watch_mask[w]) == '0)) begin
           watched[lane] = 1'b1;
         end
       end

@@ -187,6 +187,8 @@ module tb_lsu;
     FAULT_BOTH,
     FAULT_WATCH_LOWER,
     FAULT_CIRCULAR,
+    FAULT_REGION_ABOVE,
+    FAULT_WATCH_HIGH,
     FAULT_STRIDE_RANGE,
     FAULT_KINDS
   } fault_kind_e;
@@ -631,6 +633,50 @@ module tb_lsu;
           in.length = chance(50) ? 32'd60 : 32'd128;
           in.x = (in.length == 32'd60) ? 32'h1010 : (chance(50) ? 32'h1080 : 32'h0FFC);
           if (in.length == 32'd60) in.amode = NVP_AMODE_STRIDE;
+        end
+        FAULT_REGION_ABOVE: begin
+          int r;
+          // A region that runs past the TCM, and one wholly above it that
+          // must never refuse a word. The low bits of the first limit and of
+          // the second base lie below the target, so that a compare of the
+          // word bits alone would go wrong.
+          r = int'(below(4));
+          prot[r] = '{
+              base: in.x + in.index[target],
+              limit: 32'(TcmBytes) * (1 + below(1000)) + 32'(4 * below(64)),
+              enable: 1'b1,
+              deny_load: 1'b1,
+              deny_store: 1'b1
+          };
+          prot[(r+1)%4] = '{
+              base: 32'(TcmBytes) + 32'(4 * below(4)),
+              limit: 32'hFFFF_FFFF,
+              enable: 1'b1,
+              deny_load: 1'b1,
+              deny_store: 1'b1
+          };
+        end
+        FAULT_WATCH_HIGH: begin
+          int w;
+          int low;
+          // One watchpoint ignores the address bits above the TCM, and one
+          // that compares them never hits a word of the TCM
+          w = int'(below(2));
+          low = 8 * g + int'(below(lane + 1));
+          watch[w] = '{
+              addr: (rnd() & 32'hFFFE_0003) | (in.x + in.index[target]),
+              mask: 32'h0001_FFFC,
+              enable: 1'b1,
+              on_load: !in.store,
+              on_store: in.store
+          };
+          watch[1-w] = '{
+              addr: 32'h8000_0000 | (in.x + in.index[low]),
+              mask: 32'hFFFF_FFFC,
+              enable: 1'b1,
+              on_load: 1'b1,
+              on_store: 1'b1
+          };
         end
         default: begin
           // strided run that leaves the TCM partway through
