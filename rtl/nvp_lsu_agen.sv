@@ -38,24 +38,20 @@ module nvp_lsu_agen
 
   typedef logic signed [WideW-1:0] wide_t;
 
-  // Add delta to an address inside [base, base + length) and wrap back once
-  function automatic logic [31:0] wrap_add(logic [31:0] start, wide_t delta, logic [31:0] base,
-                                           logic [31:0] length, logic [32:0] buffer_end);
-    wide_t start_wide;
-    wide_t above;
-    wide_t below;
-    logic [31:0] sum;
-    start_wide = wide_t'({1'b0, start});
-    above = start_wide + delta - wide_t'({1'b0, buffer_end});
-    below = start_wide + delta - wide_t'({1'b0, base});
-    if (!above[WideW-1]) begin
-      sum = 32'(start_wide + delta - wide_t'({1'b0, length}));
-    end else if (below[WideW-1]) begin
-      sum = 32'(start_wide + delta + wide_t'({1'b0, length}));
-    end else begin
-      sum = 32'(start_wide + delta);
+  // Add delta to an address and, for a circular access, wrap the sum back
+  // once into [base, base + length). The wrap is decided from the distances
+  // of the start to both ends, which every lane shares, so each lane needs
+  // two compares and one three-input add.
+  function automatic logic [31:0] wrap_add(logic circular, logic [31:0] start, wide_t delta,
+                                           wide_t to_end, wide_t to_base, logic [31:0] length);
+    logic [31:0] correction;
+    correction = '0;
+    if (circular && (delta >= to_end)) begin
+      correction = -length;
+    end else if (circular && (delta < to_base)) begin
+      correction = length;
     end
-    return sum;
+    return start + delta[31:0] + correction;
   endfunction
 
   // Accept stage
@@ -172,20 +168,19 @@ module nvp_lsu_agen
 
   assign group_base = (a_info_q.first && !a_based_q) ? a_addr_q : run_q;
 
+  // Distances from the group base to both ends of the buffer
+  wide_t to_end;
+  wide_t to_base;
+
+  assign to_end  = wide_t'({1'b0, a_end_q}) - wide_t'({1'b0, group_base});
+  assign to_base = wide_t'({1'b0, a_base_q}) - wide_t'({1'b0, group_base});
+
   always_comb begin
     for (int lane = 0; lane < NVP_LANES; lane++) begin
-      if (a_circular_q) begin
-        addr[lane] =
-            wrap_add(group_base, wide_t'($signed(a_offset_q[lane])), a_base_q, a_length_q, a_end_q);
-      end else begin
-        addr[lane] = group_base + a_offset_q[lane];
-      end
+      addr[lane] = wrap_add(a_circular_q, group_base, wide_t'($signed(a_offset_q[lane])), to_end,
+                            to_base, a_length_q);
     end
-    if (a_circular_q) begin
-      next_base = wrap_add(group_base, a_step_q, a_base_q, a_length_q, a_end_q);
-    end else begin
-      next_base = group_base + a_step_q[31:0];
-    end
+    next_base = wrap_add(a_circular_q, group_base, a_step_q, to_end, to_base, a_length_q);
   end
 
   assign bound_fault = a_circular_q &&
