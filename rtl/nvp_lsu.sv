@@ -147,6 +147,9 @@ module nvp_lsu
   logic          [ NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] bank_free;
   logic          [ NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] bank_count_next;
   logic          [ NVP_TCM_BANKS-1:0]                      bank_pop;
+  logic          [ NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] load_need;
+  logic          [ NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] drain_need;
+  logic          [ NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] enq_need;
   logic                                                    enq_ready;
   logic                                                    done_space;
   logic                                                    enq_valid;
@@ -154,8 +157,11 @@ module nvp_lsu
   logic          [     NVP_LANES-1:0][ NVP_TCM_BANK_W-1:0] enq_bank;
   nvp_lsu_req_t  [     NVP_LANES-1:0]                      enq_req;
 
-  assign load_fits = nvp_lsu_fits(chk_info.mask, chk_bank, bank_free);
-  assign drain_fits = nvp_lsu_fits(head_info.mask, head_bank, bank_free);
+  // Words per bank, for the room check and the bank queues
+  assign load_need = nvp_lsu_need(chk_info.mask, chk_bank);
+  assign drain_need = nvp_lsu_need(head_info.mask, head_bank);
+  assign load_fits = nvp_lsu_fits(load_need, bank_free);
+  assign drain_fits = nvp_lsu_fits(drain_need, bank_free);
 
   assign drain_go = head_ready && drain_fits && enq_ready;
   assign load_go = chk_valid && !chk_info.store && return_ready && !overlap && load_fits &&
@@ -167,6 +173,7 @@ module nvp_lsu
     enq_valid  = drain_go || load_go;
     enq_active = drain_go ? head_info.mask : chk_info.mask;
     enq_bank   = drain_go ? head_bank : chk_bank;
+    enq_need   = drain_go ? drain_need : (load_go ? load_need : '0);
     for (int lane = 0; lane < NVP_LANES; lane++) begin
       if (drain_go) begin
         enq_req[lane].we = 1'b1;
@@ -222,6 +229,7 @@ module nvp_lsu
       .enq_valid_i (enq_valid),
       .enq_active_i(enq_active),
       .enq_bank_i  (enq_bank),
+      .enq_need_i  (enq_need),
       .enq_req_i   (enq_req),
       .enq_ready_o (enq_ready),
       .live_i      (return_live),

@@ -16,21 +16,22 @@ module nvp_lsu_bankq
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                                             enq_valid_i,
-    input  logic         [NVP_LANES-1:0]                     enq_active_i,
-    input  logic         [NVP_LANES-1:0][NVP_TCM_BANK_W-1:0] enq_bank_i,
-    input  nvp_lsu_req_t [NVP_LANES-1:0]                     enq_req_i,
-    output logic                                             enq_ready_o,
+    input  logic                                                  enq_valid_i,
+    input  logic         [    NVP_LANES-1:0]                      enq_active_i,
+    input  logic         [    NVP_LANES-1:0][ NVP_TCM_BANK_W-1:0] enq_bank_i,
+    input  logic         [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] enq_need_i,
+    input  nvp_lsu_req_t [    NVP_LANES-1:0]                      enq_req_i,
+    output logic                                                  enq_ready_o,
 
     // lanes of every return slot that are still wanted
     input logic [NVP_LSU_RETURN_DEPTH-1:0][NVP_LANES-1:0] live_i,
 
-    output logic [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] free_o,
-    output logic [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] count_next_o,
-    output logic [NVP_TCM_BANKS-1:0]                      pop_o,
-    output logic [NVP_TCM_BANKS-1:0]                      load_left_o,
-    output nvp_lsu_rtag_t [NVP_TCM_BANKS-1:0]             head_tag_o,
-    output logic                                          empty_o,
+    output logic          [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] free_o,
+    output logic          [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] count_next_o,
+    output logic          [NVP_TCM_BANKS-1:0]                      pop_o,
+    output logic          [NVP_TCM_BANKS-1:0]                      load_left_o,
+    output nvp_lsu_rtag_t [NVP_TCM_BANKS-1:0]                      head_tag_o,
+    output logic                                                   empty_o,
 
     output logic [NVP_TCM_BANKS-1:0]                    tcm_req_o,
     output logic [NVP_TCM_BANKS-1:0]                    tcm_we_o,
@@ -48,16 +49,16 @@ module nvp_lsu_bankq
   localparam int unsigned TagW = $bits(nvp_lsu_rtag_t);
 
   // Words of the group still to be written
-  logic                                         spill;
-  logic         [NVP_LANES-1:0]                 rest_q;
-  logic         [NVP_LANES-1:0][NVP_TCM_BANK_W-1:0] spill_bank_q;
-  nvp_lsu_req_t [NVP_LANES-1:0]                 spill_req_q;
-  logic         [NVP_LANES-1:0]                 active;
-  logic         [NVP_LANES-1:0][NVP_TCM_BANK_W-1:0] bank;
-  nvp_lsu_req_t [NVP_LANES-1:0]                 req;
-  logic         [NVP_LANES-1:0]                 first;
-  logic         [NVP_LANES-1:0]                 taken;
-  logic         [NVP_TCM_BANKS-1:0]             space;
+  logic                                                 spill;
+  logic         [    NVP_LANES-1:0]                     rest_q;
+  logic         [    NVP_LANES-1:0][NVP_TCM_BANK_W-1:0] spill_bank_q;
+  nvp_lsu_req_t [    NVP_LANES-1:0]                     spill_req_q;
+  logic         [    NVP_LANES-1:0]                     active;
+  logic         [    NVP_LANES-1:0][NVP_TCM_BANK_W-1:0] bank;
+  nvp_lsu_req_t [    NVP_LANES-1:0]                     req;
+  logic         [    NVP_LANES-1:0]                     first;
+  logic         [    NVP_LANES-1:0]                     taken;
+  logic         [NVP_TCM_BANKS-1:0]                     space;
 
   assign spill = rest_q != '0;
   assign enq_ready_o = !spill;
@@ -92,20 +93,6 @@ module nvp_lsu_bankq
     if (!spill) begin
       spill_bank_q <= enq_bank_i;
       spill_req_q  <= enq_req_i;
-    end
-  end
-
-  // Room taken by the group as a whole
-  logic [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] need;
-
-  always_comb begin
-    for (int b = 0; b < NVP_TCM_BANKS; b++) begin
-      need[b] = '0;
-      for (int lane = 0; lane < NVP_LANES; lane++) begin
-        if (enq_valid_i && enq_active_i[lane] && (enq_bank_i[lane] == NVP_TCM_BANK_W'(b))) begin
-          need[b] = need[b] + 1'b1;
-        end
-      end
     end
   end
 
@@ -197,7 +184,7 @@ module nvp_lsu_bankq
       tcm_wdata_o[b] = head_req[b].payload;
       pop_o[b] = (tcm_req_o[b] && tcm_gnt_i[b]) || (head_valid[b] && head_dead[b]);
       load_left_o[b] = pop_o[b] && !head_req[b].we;
-      count_next_o[b] = count_q[b] + need[b] - NVP_LSU_COUNT_W'(pop_o[b]);
+      count_next_o[b] = count_q[b] + enq_need_i[b] - NVP_LSU_COUNT_W'(pop_o[b]);
       free_o[b] = NVP_LSU_COUNT_W'(Depth) - count_q[b];
     end
   end
@@ -217,7 +204,7 @@ module nvp_lsu_bankq
           write_q[b] <= write_q[b] + 1'b1;
         end
         count_q[b]   <= count_next_o[b];
-        pending_q[b] <= pending_q[b] + need[b] - NVP_LSU_COUNT_W'(fill[b]);
+        pending_q[b] <= pending_q[b] + enq_need_i[b] - NVP_LSU_COUNT_W'(fill[b]);
       end
     end
   end
@@ -247,17 +234,18 @@ module nvp_lsu_bankq
   // resets of the flops, which is intended.
   /* verilator lint_off SYNCASYNCNET */
   for (genvar b = 0; b < NVP_TCM_BANKS; b++) begin : g_check
-    `NVP_ASSERT(NoOverflow, enq_valid_i |-> need[b] <= free_o[b])
+    `NVP_ASSERT(NoOverflow, enq_valid_i |-> enq_need_i[b] <= free_o[b])
     `NVP_ASSERT(CountInRange, count_q[b] <= NVP_LSU_COUNT_W'(Depth))
     `NVP_ASSERT(PendingInCount, pending_q[b] <= count_q[b])
     `NVP_ASSERT(HeldInEntries, count_q[b] - pending_q[b] <= NVP_LSU_COUNT_W'(Entries))
     `NVP_COVER(DeadWordDropped, head_valid[b] && head_dead[b])
   end
   `NVP_ASSERT(EnqueueWhenReady, enq_valid_i |-> enq_ready_o)
+  `NVP_ASSERT(NeedOfGroup, enq_need_i == nvp_lsu_need(enq_valid_i ? enq_active_i : '0, enq_bank_i))
   `NVP_ASSERT(GrantOnRequest, (tcm_gnt_i & ~tcm_req_o) == '0)
   `NVP_ASSERT(ReadReturns, tcm_rvalid_i == read_pending_q)
   `NVP_ASSERT_KNOWN(RequestKnown, {tcm_req_o, tcm_we_o})
-  `NVP_COVER(FullGroupOneBank, enq_valid_i && (need[0] == NVP_LSU_COUNT_W'(NVP_LANES)))
+  `NVP_COVER(FullGroupOneBank, enq_valid_i && (enq_need_i[0] == NVP_LSU_COUNT_W'(NVP_LANES)))
   `NVP_COVER(Spilled, spill)
   /* verilator lint_on SYNCASYNCNET */
 

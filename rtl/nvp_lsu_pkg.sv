@@ -48,21 +48,28 @@ package nvp_lsu_pkg;
     logic [31:0] payload;
   } nvp_lsu_req_t;
 
-  // Every bank has room for the words of a group
-  function automatic logic nvp_lsu_fits(logic [NVP_LANES-1:0] active,
-                                        logic [NVP_LANES-1:0][NVP_TCM_BANK_W-1:0] bank,
-                                        logic [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] free);
-    logic fits;
-    nvp_lsu_count_t need;
-    fits = 1'b1;
+  // Words of a group per bank
+  function automatic logic [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] nvp_lsu_need(
+      logic [NVP_LANES-1:0] active, logic [NVP_LANES-1:0][NVP_TCM_BANK_W-1:0] bank);
+    logic [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] need;
     for (int b = 0; b < NVP_TCM_BANKS; b++) begin
-      need = '0;
+      need[b] = '0;
       for (int l = 0; l < NVP_LANES; l++) begin
         if (active[l] && (bank[l] == NVP_TCM_BANK_W'(b))) begin
-          need = need + 1'b1;
+          need[b] = need[b] + 1'b1;
         end
       end
-      if (need > free[b]) begin
+    end
+    return need;
+  endfunction
+
+  // Every bank has room for the words of a group
+  function automatic logic nvp_lsu_fits(logic [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] need,
+                                        logic [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] free);
+    logic fits;
+    fits = 1'b1;
+    for (int b = 0; b < NVP_TCM_BANKS; b++) begin
+      if (need[b] > free[b]) begin
         fits = 1'b0;
       end
     end
