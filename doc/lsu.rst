@@ -44,6 +44,12 @@ elements and for the next group base alike. For example, with BASE 0x1000,
 LENGTH 32, stride 4 and X 0x1010, group 0 reads 0x1010 to 0x101C and then
 0x1000 to 0x100C, and group 1 starts again at 0x1010.
 
+The wrap is chosen before the sum is known. We subtract the group base from
+the buffer end and from BASE once per group, and each lane compares its
+offset with these two distances. The lane then adds the group base, its
+offset and either minus LENGTH, LENGTH or zero in one three-input add, which
+is also the whole address of a non-circular lane.
+
 Checks
 ------
 
@@ -53,6 +59,14 @@ denies this kind of access, or when the circular bound does not hold. The
 circular bound is a property of the instruction, so when it fails every active
 lane fails. A lane hits a watchpoint when the watchpoint is enabled for this
 kind of access and ``((A ^ ADDR) & MASK) == 0``.
+
+Alignment and range win over a region or a watchpoint in every lane, so the
+region and watchpoint compares only need to be right for an aligned word
+inside the TCM. Each lane therefore compares only its word address (A[16:2])
+with bits 16 to 0 of BASE and LIMIT and bits 16 to 2 of ADDR and MASK, and
+the other register bits are folded in once per region or watchpoint. For
+example, a region whose BASE is 0x20000 or more can never refuse a lane, and
+one whose LIMIT is 0x20000 or more refuses every word from BASE up.
 
 The report names the lowest failing lane. In that lane protection wins over a
 watchpoint, and the detail is the first of these that applies:
@@ -102,6 +116,8 @@ spill register is busy no other group enters.
 
 Only one group per cycle enters the queues. A store drain goes first, since
 the store buffer only holds work older than the group in the check stage.
+nvp_lsu counts the words per bank of both candidates once, for the room
+check, and hands the counts of the group that enters to the bank queues.
 
 A unit-stride group covers eight consecutive words, so it touches eight
 different banks and the next group touches the other eight. Each bank then
@@ -221,7 +237,10 @@ write are compared as in the other phases.
 
 Fault scenarios cover every detail, watchpoints, protection over a
 watchpoint in the same lane, a watchpoint in a lower lane than a protection
-fault, and faults in lanes and groups other than 0. Each ends with a check
+fault, and faults in lanes and groups other than 0. Two of them check the
+register bits above the TCM: a region whose LIMIT lies past the TCM beside
+one wholly above it, and a watchpoint that masks out the upper address bits
+beside one that compares them and must never hit. Each ends with a check
 that nothing of the faulting group or of younger instructions landed, and a
 reset in the middle of that traffic. The AXI slot is checked on every cycle.
 
@@ -242,19 +261,19 @@ cycle when a store drain and a load group want the queues in the same cycle.
 Area
 ----
 
-``make synth UNIT=nvp_lsu`` counted 129,653 cells (12,815 flops), against the
+``make synth UNIT=nvp_lsu`` counts 109,628 cells (12,815 flops), against the
 unit's cell budget of 120,000:
 
 ==================== =======
 Part                 Cells
 ==================== =======
-nvp_lsu_check        35,673
-nvp_lsu_bankq        30,808
-nvp_lsu_agen         25,873
-nvp_lsu_return       23,632
-nvp_lsu_sbuf         8,608
-nvp_lsu_store_done   1,724
-nvp_lsu itself       3,335
+nvp_lsu_bankq        26,346
+nvp_lsu_check        24,753
+nvp_lsu_return       23,487
+nvp_lsu_agen         20,920
+nvp_lsu_sbuf         8,575
+nvp_lsu_store_done   1,716
+nvp_lsu itself       3,831
 ==================== =======
 
 The largest array the flow infers is the checked-group queue of nvp_lsu_check
@@ -275,7 +294,6 @@ Limitations
   so it waits until the bank queue is empty and the bank idles for a cycle.
   Such a stream takes 12 cycles per group, where the bank alone would serve
   eight words in about 11.
-- The unit is over its cell budget by about 10,000 cells.
 - The unit testbench squashes but never resumes. Resume is covered at the top
   level by ``unit-trap_top`` and the trap cases (for example ``trap_r3`` and
   ``trap_r4``).

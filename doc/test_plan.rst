@@ -47,7 +47,8 @@ unit-perm           Every permute function at VL 64 and at small and odd VL,
                     in mid-stream
 unit-lsu            Bank conflicts, one-bank strides, repeated indexed
                     addresses, circular wrap inside a group, store then load,
-                    every check with its first failing lane, the AXI slot
+                    every check with its first failing lane, regions and
+                    watchpoints with bits above the TCM, the AXI slot
 unit-cordic         Every rotator function against double-precision math: edge
                     cases (zero vector, tiny vectors, negative x, quadrant
                     boundaries, k = 0 and k = N/2 at every size, the largest
