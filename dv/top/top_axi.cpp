@@ -14,12 +14,6 @@ namespace {
 constexpr uint64_t kProgressLimit = 20000;
 constexpr size_t kOpenBursts = 10;
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 uint32_t draw(std::mt19937& random, uint32_t count) { return count ? random() % count : 0; }
 
 uint32_t beat_bytes(const Burst& burst) { return burst.size > 3 ? kBusBytes : 1u << burst.size; }
@@ -765,6 +759,13 @@ uint64_t Master::first_handshake(char channel, uint64_t from) const {
     if (handshake.channel == channel && handshake.cycle >= from) return handshake.cycle;
   }
   return 0;
+}
+
+void CommandLog::sample() {
+  if (bench_.in_reset_window()) return;
+  Vtb_top& dut = bench_.dut();
+  if (dut.cmd_valid_i && dut.cmd_ready_o) accepted.push_back(bench_.cycle());
+  if (dut.commit_valid_o) committed.push_back(bench_.cycle());
 }
 
 }  // namespace axi

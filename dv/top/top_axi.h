@@ -226,4 +226,19 @@ class Master : public PortAgent {
   uint32_t b_held_resp_ = 0;
 };
 
+// Command transfers and commits, by cycle
+class CommandLog : public PortAgent {
+ public:
+  explicit CommandLog(TopBench& bench) : bench_(bench) { bench_.attach(this); }
+  ~CommandLog() override { bench_.detach(this); }
+  void sample() override;
+  void drive() override {}
+
+  std::vector<uint64_t> accepted;
+  std::vector<uint64_t> committed;
+
+ private:
+  TopBench& bench_;
+};
+
 }  // namespace axi

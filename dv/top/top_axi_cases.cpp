@@ -34,16 +34,6 @@ constexpr size_t kSteadyBeat = 4;
 // Together, a read and a write burst each average a beat every two cycles or better from here on
 constexpr size_t kSharedSteadyBeat = 8;
 
-void note(TopBench& bench, const Options& options, const std::string& line) {
-  std::printf("%s\n", line.c_str());
-  if (FILE* file = std::fopen(options.results.c_str(), "a")) {
-    std::fprintf(file, "%s\n", line.c_str());
-    std::fclose(file);
-  } else {
-    bench.fail("cannot write " + options.results);
-  }
-}
-
 std::string stats_text(const axi::Stats& stats) {
   char text[320];
   std::snprintf(text, sizeof text,

@@ -19,47 +19,12 @@ namespace {
 
 using axi::Burst;
 using axi::Channels;
+using axi::CommandLog;
 using axi::Master;
 
 constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
 constexpr uint64_t kDrainLimit = 400'000;
 constexpr int kStatusPolls = 200'000;
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
-void note(TopBench& bench, const Options& options, const std::string& line) {
-  std::printf("%s\n", line.c_str());
-  if (FILE* file = std::fopen(options.results.c_str(), "a")) {
-    std::fprintf(file, "%s\n", line.c_str());
-    std::fclose(file);
-  } else {
-    bench.fail("cannot write " + options.results);
-  }
-}
-
-// Command transfers and commits, by cycle
-class CommandLog : public PortAgent {
- public:
-  explicit CommandLog(TopBench& bench) : bench_(bench) { bench_.attach(this); }
-  ~CommandLog() override { bench_.detach(this); }
-  void sample() override {
-    if (bench_.in_reset_window()) return;
-    Vtb_top& dut = bench_.dut();
-    if (dut.cmd_valid_i && dut.cmd_ready_o) accepted.push_back(bench_.cycle());
-    if (dut.commit_valid_o) committed.push_back(bench_.cycle());
-  }
-  void drive() override {}
-
-  std::vector<uint64_t> accepted;
-  std::vector<uint64_t> committed;
-
- private:
-  TopBench& bench_;
-};
 
 // Everything the records say about one word: the core stores in program order, the AXI beats
 // in the order of their bursts, and the cycles that bound when each can have landed

@@ -17,6 +17,7 @@ namespace {
 
 using axi::Burst;
 using axi::Channels;
+using axi::CommandLog;
 using axi::Master;
 
 constexpr uint64_t kDrainLimit = 400'000;
@@ -25,22 +26,6 @@ constexpr uint32_t kVectorBytes = nvp::kElems * 4;
 
 // A burst or a store counts as beside the other access while it lies within this many cycles
 constexpr uint64_t kNearCycles = 64;
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
-void note(TopBench& bench, const Options& options, const std::string& line) {
-  std::printf("%s\n", line.c_str());
-  if (FILE* file = std::fopen(options.results.c_str(), "a")) {
-    std::fprintf(file, "%s\n", line.c_str());
-    std::fclose(file);
-  } else {
-    bench.fail("cannot write " + options.results);
-  }
-}
 
 bool is_loop(const nvp::Command& command) {
   return (command.instr >> 61) == nvp::kUnitCtrl && ((command.instr >> 56) & 31) == nvp::kLoop;
@@ -74,26 +59,6 @@ std::vector<Burst> block_bursts(std::mt19937& random, uint32_t low, uint32_t hig
   }
   return bursts;
 }
-
-// Command transfers and commits, by cycle
-class CommandLog : public PortAgent {
- public:
-  explicit CommandLog(TopBench& bench) : bench_(bench) { bench_.attach(this); }
-  ~CommandLog() override { bench_.detach(this); }
-  void sample() override {
-    if (bench_.in_reset_window()) return;
-    Vtb_top& dut = bench_.dut();
-    if (dut.cmd_valid_i && dut.cmd_ready_o) accepted.push_back(bench_.cycle());
-    if (dut.commit_valid_o) committed.push_back(bench_.cycle());
-  }
-  void drive() override {}
-
-  std::vector<uint64_t> accepted;
-  std::vector<uint64_t> committed;
-
- private:
-  TopBench& bench_;
-};
 
 // Passive view of the AXI channels. The slave serves one read and one write burst at a time,
 // so beats and responses belong to the oldest burst still open on their channel.

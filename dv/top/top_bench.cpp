@@ -53,12 +53,6 @@ constexpr int kFailureLimit = 20;
 // Tags are {phase, slot}: two phase bits over the 16 window slots
 constexpr uint32_t kTagMask = (1u << 6) - 1;
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 uint32_t* find_array(const char* scope_name, size_t words) {
   const VerilatedScopeNameMap* scopes = Verilated::threadContextp()->scopeNameMap();
   if (!scopes) return nullptr;
@@ -146,6 +140,12 @@ void for_each_counter_scope(Root& root, Visit visit) {
 }
 
 }  // namespace
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
 
 TopBench::TopBench(VerilatedContext* context, const std::string& test, uint32_t seed)
     : dut_(new Vtb_top(context)), context_(context), test_(test), rng_(seed) {

@@ -14,6 +14,8 @@
 class Vtb_top;
 class VerilatedContext;
 
+std::string hex(uint64_t value);
+
 // Another port model, sampled before and driven after every rising edge
 class PortAgent {
  public:

@@ -42,12 +42,6 @@ constexpr uint64_t kEntryLimit = 32;
 constexpr int kQuiescentPolls = 4000;
 constexpr int kAbortCycles = 34;
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 const char* cause_name(uint32_t cause) {
   static const char* names[] = {"none",      "protection", "binary32", "watchpoint",
                                 "interrupt", "halt",       "abort",    "cause 7"};

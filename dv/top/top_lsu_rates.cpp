@@ -193,14 +193,9 @@ Program stream_program(const Stream& stream) {
   return p;
 }
 
-void note(TopBench& bench, const Options& options, const std::string& line) {
-  std::printf("%s\n", line.c_str());
-  if (FILE* file = std::fopen(options.results.c_str(), "a")) {
-    std::fprintf(file, "%s %s\n", options.test.c_str(), line.c_str());
-    std::fclose(file);
-  } else {
-    bench.fail("cannot write " + options.results);
-  }
+// Rate lines carry the case name, so that the table rows can be told apart in the results file
+void note_rate(TopBench& bench, const Options& options, const std::string& line) {
+  note(bench, options, options.test + " " + line);
 }
 
 struct Snapshot {
@@ -302,7 +297,7 @@ bool lsu_rates(TopBench& bench, const Options& options) {
     rows.push_back(row);
   }
 
-  note(bench, options,
+  note_rate(bench, options,
        "stream              groups  cycles  per group  specified  window allowed   result");
   for (const Row& row : rows) {
     char allowed[40];
@@ -317,7 +312,7 @@ bool lsu_rates(TopBench& bench, const Options& options) {
                   static_cast<unsigned long long>(row.cycles),
                   row.groups ? double(row.cycles) / double(row.groups) : 0.0, row.figure, allowed,
                   row.met ? "met" : "MISSED");
-    note(bench, options, line);
+    note_rate(bench, options, line);
   }
   return passed && bench.failures() == 0;
 }
@@ -455,7 +450,7 @@ bool lsu_store_hold(TopBench& bench, const Options& options) {
   const double inside = double(times[3].loads_taken) - fillers;
   const double shared = double(times[4].loads_taken) - fillers;
 
-  note(bench, options, "stores ahead of the loads              stores taken  loads taken  idle");
+  note_rate(bench, options, "stores ahead of the loads              stores taken  loads taken  idle");
   const char* labels[kHolds] = {"none", "four strided groups in bank 0",
                                 "indexed store, loads apart",
                                 "indexed store, loads inside", "indexed store, one word shared"};
@@ -465,7 +460,7 @@ bool lsu_store_hold(TopBench& bench, const Options& options) {
                   static_cast<unsigned long long>(times[index].stores_taken),
                   static_cast<unsigned long long>(times[index].loads_taken),
                   static_cast<unsigned long long>(times[index].idle));
-    note(bench, options, line);
+    note_rate(bench, options, line);
   }
   char line[320];
   std::snprintf(line, sizeof line,
@@ -473,7 +468,7 @@ bool lsu_store_hold(TopBench& bench, const Options& options) {
                 "cycles (specified 0), loads inside the range %.0f and sharing a word %.0f "
                 "(specified equal, both held), tolerance %.0f",
                 apart, inside, shared, kHoldTolerance);
-  note(bench, options, line);
+  note_rate(bench, options, line);
 
   if (std::fabs(apart) > kHoldTolerance) {
     bench.fail("loads apart from the store's range took " + std::to_string(apart) +

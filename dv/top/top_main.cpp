@@ -40,6 +40,16 @@ void report_utilization(TopBench& bench, const Options& options, const char* ker
 }
 
 // The design's own output, for the accuracy scripts
+void note(TopBench& bench, const Options& options, const std::string& line) {
+  std::printf("%s\n", line.c_str());
+  if (FILE* file = std::fopen(options.results.c_str(), "a")) {
+    std::fprintf(file, "%s\n", line.c_str());
+    std::fclose(file);
+  } else {
+    bench.fail("cannot write " + options.results);
+  }
+}
+
 std::string results_folder(const Options& options) {
   const std::string folder = options.results.substr(0, options.results.find_last_of('/') + 1);
   return folder.empty() ? "." : folder;
