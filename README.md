@@ -71,6 +71,7 @@ make synth UNIT=nvp_mac   # one unit alone through the same flow, cells as flops
 make pnr UNIT=nvp_count   # layout of one unit (not in CI); NVP_PARAMS="Lanes 2" for a reduced size
 make gate-reset           # the synthesized netlist leaves reset from X in Icarus (not in CI)
 make gate-fir GATE_FIR_SAMPLES=1   # the FIR program on the netlist in Icarus (not in CI)
+make gate-count-verilator # nvp_count's netlist in lockstep with its RTL in Verilator (not in CI)
 ```
 
 `bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
@@ -82,18 +83,19 @@ read_slang, eqy, SymbiYosys) are taken from the machine. `make coverage` reads
 the coverage files that `make test` leaves, so it runs after it. `make synth`,
 `make pnr` and the gate-level targets need the OpenROAD flow in `$FLOW_HOME`
 and the PDK in `$PDK_ROOT`, and the gate-level targets the netlist that `make
-synth` writes. The whole-design `make synth` took 74 minutes, a unit alone
-takes seconds to minutes.
+synth` writes. The whole-design `make synth` takes 20 minutes on a quiet
+machine (50 minutes beside other jobs), a unit alone seconds to minutes.
 
-Layout runs unit by unit, because the design (about 940,000 cells) is far
-past the 40,000 cells up to which one layout run is practical here. nvp_count
-and nvp_trap were laid out at full size (the table below). The plan is to lay
-out nvp_cmdq, nvp_loop and nvp_tcm at full size and the lane-parallel units
-(nvp_mac, nvp_fma, nvp_cordic, nvp_perm, nvp_lsu, nvp_vrf) at two lanes, where
-each lane's datapath is the one the eight-lane build repeats, so that its
-paths and routing density stand for the full unit. nvp_issue barely shrinks
-with the lanes and needs fewer registers instead. Most of these have not been
-laid out yet (see the known issues).
+Layout runs unit by unit, because the design (about 920,000 cells) is far
+past the 40,000 cells up to which one layout run is practical here. nvp_count,
+nvp_trap and nvp_cmdq were laid out at full size (the table below). The plan
+is to lay out nvp_loop and nvp_tcm at full size and the lane-parallel units
+(nvp_mac, nvp_fma, nvp_cordic, nvp_perm, nvp_vrf) at two lanes, where each
+lane's datapath is the one the eight-lane build repeats, so that its paths
+and routing density stand for the full unit. nvp_issue barely shrinks with
+the lanes and is taken at two lanes and eight registers (41,789 cells).
+nvp_lsu builds at eight lanes only. Most of these have not been laid out yet
+(see the known issues), so release 1.0 is not declared.
 
 ## Features that work
 
@@ -178,53 +180,60 @@ laid out yet (see the known issues).
 | Unit, top-level, model and accuracy tests | 147 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Formal checks of the two-lane harness (issue, register file and trap) | tag order proved for every depth by abc pdr; read order at depth 8, writes, squash and abort at depth 10, element and group order at 8, the invariants that tie units and collectors to the records at 6; the same properties in 200,000 random cycles in Verilator | the first two invariants of the requirements proved for every depth (missed, see the known issues) | `make formal` |
-| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), per unit against the budgets of the architecture | 938,252 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 213,985 (250,000), nvp_mac 152,405 (160,000), nvp_fma 139,083 (150,000), nvp_lsu 130,570 (120,000, missed), nvp_perm 70,035 (90,000), nvp_vrf 66,784 (70,000), nvp_issue 51,752 (70,000), nvp_tcm 46,074, nvp_loop 34,890, nvp_cmdq 17,834, nvp_trap 11,006 and nvp_count 3,771 (113,575 together, 120,000) | every unit within its budget | `make synth` |
+| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), per unit against the budgets of the architecture | 922,572 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 213,899 (250,000), nvp_mac 150,888 (160,000), nvp_fma 139,083 (150,000), nvp_lsu 116,235 (120,000), nvp_perm 70,580 (90,000), nvp_vrf 66,835 (70,000), nvp_issue 51,752 (70,000), nvp_tcm 45,650, nvp_loop 34,890, nvp_cmdq 17,953, nvp_trap 10,973 and nvp_count 3,771 (113,237 together, 120,000) | every unit within its budget | `make synth` |
 | Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +0.63 ns, from the first to the second iteration stage of each rotator, after gain buffering and with no wires | 0 ns or more | `make synth` |
 | Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (796 of 802) and 99.1% of branches (1,130 of 1,140); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.4%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.2%, nvp_trap 100/98.8%, nvp_vrf 100/100%, packages 100/92.9%; all 111 design cover points and all 237 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
 | Layout of nvp_count alone at 64 MHz | 4,588 cells, 58,302 um2 at 49% utilization; setup +7.23 ns slow and +9.78 ns fast, hold +0.53 ns slow and +0.11 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_count` |
+| Layout of nvp_cmdq alone at 64 MHz (RTL before the command port and APB shared one ready flop) | 27,254 cells, 382,575 um2 at 53% utilization; setup +0.140 ns slow and +4.557 ns fast, hold +0.377 ns slow and +0.100 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_cmdq` |
 | Layout of nvp_trap alone at 64 MHz | 13,088 cells, 163,174 um2 at 47% utilization; setup +2.241 ns slow and +6.209 ns fast, hold +0.381 ns slow and +0.102 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_trap` |
-| Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist synthesized before the signed readout shift and the flop readies) | every control output low during reset and known after it | every control output known | `make gate-reset` |
-| FIR program on the same netlist, ports only, one sample of the 64-sample block | passed, 10,951 cycles in 37 minutes, the RTL run's cycle count and MAC use (92.1% by COUNT1 / COUNT0), every result and TCM word written equal to the model | bit-exact | `make gate-fir GATE_FIR_SAMPLES=1` |
+| Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on the tree before the nvp_lsu rebuild and the shared ready flop) | every control output low during reset and known after it | every control output known | `make gate-reset` |
+| FIR program on the same netlist, ports only, one sample of the 64-sample block | passed, 10,951 cycles in 28 minutes; cycle counts and MAC use (2,064 of 2,241 by COUNT1 / COUNT0) equal to the RTL run, which the target checks; every TCM word written equal to the model | bit-exact | `make gate-fir GATE_FIR_SAMPLES=1` |
+| nvp_count's netlist in lockstep with its RTL in Verilator (PDK cell models with their delayed nets tied to the pins, zero delay) | 20,000 random cycles equal at every output; two netlist faults planted on copies as deliberate test bugs were caught | equal every cycle | `make gate-count-verilator` |
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed, a feature that is not
 built yet, or a weakness that is known.
 
-- nvp_lsu is 130,570 cells in the whole design (129,653 alone, `make synth
-  UNIT=nvp_lsu`), over its budget of 120,000 in the architecture document,
-  section "Area budget", after one rebuild that took it from 496,131. The
-  queue of checked groups in nvp_lsu_check (35,673 cells) is the next
-  candidate.
-- The whole-design `make synth` figures were measured before the signed
-  readout shift and the flop readies. Alone, nvp_mac is 150,925 cells after
-  them (151,618 before), nvp_tcm 46,480 (46,384) and nvp_cmdq 17,941 (`make
-  synth UNIT=...`). The whole design has not been synthesized again.
-- Layout: `make pnr` runs one unit at a time and has laid out nvp_count and
-  nvp_trap (above). nvp_vrf at two lanes failed twice in global routing: at
-  40% utilization the router stopped on GRT-0183 (heap underflow in its 3D
-  maze routing, a fault of this OpenROAD version, in the incremental route
-  after repair_design), and at 30% it ended with 4,440 overflows around the
-  eight register file macros. nvp_issue at two lanes is still 51,731 cells,
-  because its 16-entry window and 256 ready bits do not shrink with the
-  lanes, and nvp_loop is 35,845 cells. Both were stopped in detailed routing.
-  nvp_cmdq, nvp_tcm, and nvp_mac, nvp_fma, nvp_cordic, nvp_lsu and nvp_perm at
-  reduced size have not been laid out, so the layouts do not yet stand for
-  the design.
+- Layout: `make pnr` runs one unit at a time and has laid out nvp_count,
+  nvp_trap and nvp_cmdq (above). nvp_vrf at two lanes failed twice in global
+  routing: at 40% utilization the router stopped on GRT-0183 (heap underflow
+  in its 3D maze routing, a fault of this OpenROAD version, in the incremental
+  route after repair_design), and at 30% it ended with 4,440 overflows around
+  the eight register file macros. nvp_loop at full size, and nvp_fma and
+  nvp_perm at two lanes, were still in detailed routing when this tree was
+  measured. Beside other jobs the router ran slowly (nvp_cmdq took 143
+  minutes). nvp_issue (two lanes, eight registers), nvp_tcm, and nvp_mac and
+  nvp_cordic at two lanes (39,507 and 55,240 cells) have not been started.
+  nvp_lsu refuses any lane count but eight, so it has no reduced size to lay
+  out, and nvp_cordic at two lanes (one rotator) is still past 40,000 cells.
+  The layouts therefore do not yet stand for the design.
 - The gate-level FIR ran one sample of its 64-sample block on the
   synthesized netlist, in which the outer loop never branches back. Icarus
-  runs about 1.6 cycles a second on the whole netlist while the MACs run, so
-  the whole block (155,083 cycles) would take about 25 hours. The gate-level
-  testbench sees the ports only, so commit tags, the state at each commit,
-  the register file and TCM words outside the program's writes are not
-  compared. The runs are zero-delay on the synthesis netlist, with no SDF, and
-  the Icarus build needs about 9 GB of memory.
+  runs between 1.6 and 6.5 cycles a second on the whole netlist, so the whole
+  block (155,083 cycles) would take between 7 and 27 hours. `make
+  gate-fir-verilator` runs the same vectors in Verilator with the PDK's cell
+  models (each delayed net of a flop tied to its pin, and the netlist spread
+  over 256 copies of each cell model, because Verilator's inlining time grows
+  with the square of the instances of one module). It works on nvp_count, but
+  on the whole design Verilator needed more than 15 GB and was stopped, so it
+  has not run here. The gate-level testbench sees the ports only, so commit
+  tags, the state at each commit, the register file and TCM words outside the
+  program's writes are not compared. The runs are zero-delay on the synthesis
+  netlist, with no SDF, and the gate-level netlist predates the nvp_lsu
+  rebuild and the shared ready flop.
 - `make synth` times the netlist before placement, with no wires, ideal
   clocks and the nets between units buffered by gain, so its +0.63 ns of setup
   slack (the first iteration stage of the rotators) is optimistic. Hold slack
-  is -0.67 ns before the clock tree. The run takes about an hour, and the
-  flow maps for area because ABC's speed script had not finished after more
-  than an hour.
+  is -0.67 ns before the clock tree. The flow maps for area because ABC's
+  speed script had not finished after more than an hour.
+- The area rebuild of nvp_lsu_check and nvp_lsu_agen is checked by unit-lsu
+  (with new region and watchpoint cases), the top-level suite, the mutants and
+  SymbiYosys proofs of the changed wrap and per-lane fault logic against the
+  old logic. An eqy proof of each whole unit against its old RTL did not
+  finish (nvp_lsu_check stopped after an hour with 1,024 partitions proved,
+  nvp_lsu_agen left one partition whose counterexample takes a step the
+  address stage never produces).
 - AXI4 slave: the read side holds a read back from every bank a waiting write
   needs, which costs rate only (design review 3-6). The specification bounds
   ARREADY (always high while at most one read burst is open) but does not
