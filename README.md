@@ -76,9 +76,9 @@ make gate-count-verilator # nvp_count's netlist in lockstep with its RTL in Veri
 
 `bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
 `build/venv`) and runs lint, elab, mutants, formal, test and coverage, printing
-the time of each. On eight cores with nothing else running the whole run took
-23 minutes: lint 53 s, elab 52 s, mutants 464 s, formal 106 s, test 700 s
-and coverage 2 s. The EDA tools (Verilator 5.052, slang, Yosys with
+the time of each. On eight cores, beside three layout runs at low priority,
+the whole run took 34 minutes: lint 78 s, elab 67 s, mutants 591 s, formal
+140 s, test 1,148 s and coverage 2 s. The EDA tools (Verilator 5.052, slang, Yosys with
 read_slang, eqy, SymbiYosys) are taken from the machine. `make coverage` reads
 the coverage files that `make test` leaves, so it runs after it. `make synth`,
 `make pnr` and the gate-level targets need the OpenROAD flow in `$FLOW_HOME`
@@ -177,7 +177,7 @@ nvp_lsu builds at eight lanes only. Most of these have not been laid out yet
 | AXI4 and core writes on words written by several of each, with AXI reads and core loads beside them | 11,338 AXI-read words (6,200 beside a store not yet seen to land, 2,522 bounded by an earlier read, 272 old and 257 new values beside an AXI write in flight), 1,536 loaded elements, 294 words with at least two core stores and two AXI beats (108 ending with AXI bytes over the last store), each within the outcomes the specification allows | no other outcome | `make test` (axi_core_words_4 to _6) |
 | AXI4 writes abandoned by reset | 12 resets with a write burst past its first beat; every byte outside the abandoned beats intact over AXI and in the RAM arrays; of 9,436 bytes under abandoned beats, 4,483 strobed bytes kept their old value, 2,621 held a taken beat's value, none another value, and the 2,332 strobe-low bytes were unchanged | as the specification states | `make test` (axi_reset_bytes) |
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,506 elements, no mismatch | bit-exact | `make test` (unit-fma) |
-| Unit, top-level, model and accuracy tests | 147 passed, 0 failed, no known failures | all pass | `make test` |
+| Unit, top-level, model and accuracy tests | 151 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Formal checks of the two-lane harness (issue, register file and trap) | tag order proved for every depth by abc pdr; read order at depth 8, writes, squash and abort at depth 10, element and group order at 8, the invariants that tie units and collectors to the records at 6; the same properties in 200,000 random cycles in Verilator | the first two invariants of the requirements proved for every depth (missed, see the known issues) | `make formal` |
 | Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), per unit against the budgets of the architecture | 922,572 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 213,899 (250,000), nvp_mac 150,888 (160,000), nvp_fma 139,083 (150,000), nvp_lsu 116,235 (120,000), nvp_perm 70,580 (90,000), nvp_vrf 66,835 (70,000), nvp_issue 51,752 (70,000), nvp_tcm 45,650, nvp_loop 34,890, nvp_cmdq 17,953, nvp_trap 10,973 and nvp_count 3,771 (113,237 together, 120,000) | every unit within its budget | `make synth` |
