@@ -7,7 +7,13 @@ package nvp_pkg;
   localparam int unsigned NVP_ELEMS = 64;
   localparam int unsigned NVP_GROUPS = NVP_ELEMS / NVP_LANES;
   localparam int unsigned NVP_BANKS = 4;
+  // The formal build sets a smaller window, so that its proofs reach a full
+  // window and a tag wrap within a few cycles
+`ifdef NVP_WINDOW_DEPTH
+  localparam int unsigned NVP_WINDOW = `NVP_WINDOW_DEPTH;
+`else
   localparam int unsigned NVP_WINDOW = 16;
+`endif
   localparam int unsigned NVP_CMDQ_DEPTH = 16;
   localparam int unsigned NVP_RESULT_SLOTS = 8;
   localparam int unsigned NVP_LOOPBUF_DEPTH = 64;
