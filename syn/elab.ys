@@ -14,6 +14,27 @@ check -assert -nolatches
 setundef -undriven -anyseq o:*
 select -assert-none t:$anyseq
 
-# every AXI4 output comes from flops, so no AXI4 input may reach one through
-# gates alone
-select -assert-none o:s_axi_* %cie* i:s_axi_* %i
+# Same-cycle paths from inputs to outputs. A cone stops at flops and at the
+# SRAM macros, which register their read data; without the stop it walks
+# through clock and enable pins to every input. prdata_o and pslverr_o follow
+# the inputs of the table under "Port timing" in the interface specification,
+# so a change to that table must be made here as well.
+select -set stop t:$*dff* t:RM_*
+select -assert-none o:* o:prdata_o %d o:pslverr_o %d %ci*:@stop i:* %i
+
+select -set prdata_in o:prdata_o %ci*:@stop i:* %i
+select -assert-none @prdata_in i:psel_i i:pwrite_i %u i:paddr_i %u %d
+select -assert-count 3 @prdata_in
+
+select -set pslverr_in o:pslverr_o %ci*:@stop i:* %i
+select -assert-none @pslverr_in i:psel_i i:penable_i %u i:pwrite_i %u i:paddr_i %u i:pstrb_i %u i:pwdata_i %u %d
+select -assert-count 6 @pslverr_in
+
+# Reset net. rst_ni goes to the synchronizer flops alone, and neither it nor
+# the synchronized reset reaches any pin but an asynchronous flop pin.
+select -set sync_flops w:u_reset_sync.* %ci1 t:* %i
+select -set reset_nets w:rst_ni w:u_reset_sync.* %u
+select -assert-any @sync_flops
+select -assert-none w:rst_ni %co1 w:rst_ni %d @sync_flops %d
+select -assert-none @reset_nets %co1:-[ALOAD,ARST,CLR,SET] @reset_nets %d @sync_flops %d
+select -assert-any w:u_reset_sync.* %co1:+[ALOAD,ARST,CLR,SET] w:u_reset_sync.* %d @sync_flops %d
