@@ -166,9 +166,11 @@ Output         Inputs of the same cycle
 
 PRDATA is selected by PADDR while PSEL is high and PWRITE low, and PSLVERR
 refuses a write in its access phase by address, strobes and, for MODE, the
-VL field of PWDATA. ``make elab`` compares this table with the elaborated
-design bit by bit (``syn/port_paths.py``), and fails on any other output that
-follows an input in the same cycle.
+VL field of PWDATA. ``make elab`` checks this table on the elaborated design
+with Yosys selections (``syn/elab.ys``) that follow each output's input cone
+through gates up to the flops and SRAM macros. It fails when another output
+has a top-level input in its cone, or when the inputs in the cone of
+``prdata_o`` or ``pslverr_o`` differ from the table.
 
 Architectural state
 -------------------

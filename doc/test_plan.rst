@@ -1255,15 +1255,30 @@ old values of the abandoned bytes (2,588 errors, from the array comparison).
 Port paths and reset net
 ------------------------
 
-``make elab`` writes the flattened design as JSON, and ``syn/port_paths.py``
-follows every output bit back through gates bit by bit, stopping at flops,
-memory write ports and the SRAM macros. It fails when the inputs that an
-output follows in the same cycle differ from the table under "Port timing" in
-the interface specification, in either direction, and when the synchronized
-reset or ``rst_ni`` reaches anything but an asynchronous flop pin. It also
-fails on a cell type it does not know, so a new kind of cell cannot hide a
-path. On the tree before the AXI4 ready flops were merged it reported the
-AWREADY and ARREADY paths and the 19 gates fed by the reset, as it should.
+``make elab`` checks the port paths and the reset net with Yosys selections
+in ``syn/elab.ys`` on the flattened design. The input cone of an output is
+followed through gates and asynchronous memory read ports (every read port of
+the elaborated design is one) and stops at flops and at the SRAM macros. The
+check fails when an output other than ``prdata_o`` and ``pslverr_o`` has a
+top-level input in its cone, and when the inputs in the cone of those two
+differ from the table under "Port timing" in the interface specification, in
+either direction. The script names the same inputs as that table, so the two
+must be changed together. A cone is traced net by net rather than bit by bit,
+which can only add inputs, so a failure may name a path that no single bit
+has and must then be traced by hand.
+
+For the reset, ``rst_ni`` may reach only the synchronizer flops, and neither
+it nor the synchronizer's output may reach any cell pin other than an
+asynchronous flop pin (ALOAD, ARST, CLR or SET). The synchronizer's output
+must reach at least one such pin.
+
+We planted six faults in throwaway copies of the RTL, and ``make elab`` failed
+at the matching assertion on each: ``irq_req_i`` XORed into ``irq_o``,
+``penable_i`` added to the select of ``prdata_o``, ``psel_i`` removed from
+it, ``irq_o`` gated by the synchronized reset, one register block of
+nvp_cmdq_regs reset synchronously, and ``rst_ni`` wired straight to
+nvp_cmdq. Without the stop at flops, the cone of ``res_valid_o`` reaches
+``clk_i``, ``rst_ni`` and twelve other inputs through clock and data pins.
 
 Formal
 ------
