@@ -73,11 +73,6 @@ endif
 # 700 um around it, and global routing gave up on those detours.
 ifeq ($(DESIGN_NAME),nvp_vrf)
 export MACRO_PLACEMENT_TCL = $(NVP_ROOT)/syn/vrf_macros.tcl
-
-# Write data reaches a bank's B_DIN through two gates, and the two-port macro
-# asks for 0.94 ns of hold there. Detailed routing took about 0.4 ns from the
-# 0.2 ns margin of the global route repair, so the repair aims higher here.
-export HOLD_SLACK_MARGIN = 0.6
 endif
 
 # Units alone have thousands of ports, more than the default pin spacing fits

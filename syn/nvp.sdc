@@ -15,15 +15,22 @@ set io_min 0.2
 # the logic around the unit sits on the same balanced tree. With ports timed
 # from the ideal edge instead, a unit laid out alone had its whole insertion
 # delay (3.2 ns on nvp_tcm) charged to its output paths and to the hold of its
-# inputs. So the delays refer to the clock pin of one of our registers (the
-# first by name, a flop or an SRAM macro, which the tree balances alike). That
-# pin sees the ideal edge before the clock tree is built and the propagated one
-# after.
-set clock_pins {}
+# inputs. So the delays refer to the clock pin of one of our flops (the first
+# by name). That pin sees the ideal edge before the clock tree is built and the
+# propagated one after. An SRAM macro's clock pin is no reference, because
+# detailed routing moved the first register file macro's clock by about
+# 0.3 ns against the global route estimate, and every port budget with it.
+set flop_clock_pins {}
+set register_file_clock_pins {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
-  lappend clock_pins [get_full_name $pin]
+  set master [get_property [get_cells -of_objects $pin] ref_name]
+  if {$master eq "RM_IHPSG13_2P_64x32_c2"} {
+    lappend register_file_clock_pins $pin
+  } elseif {![string match RM_IHPSG13_* $master]} {
+    lappend flop_clock_pins [get_full_name $pin]
+  }
 }
-set reference_pin [lindex [lsort $clock_pins] 0]
+set reference_pin [lindex [lsort $flop_clock_pins] 0]
 set reference [list -clock clk -reference_pin [get_pins $reference_pin]]
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
@@ -33,6 +40,15 @@ set_output_delay -max $io_max {*}$reference [all_outputs]
 set_output_delay -min [expr {-$io_min}] {*}$reference [all_outputs]
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+
+# The two-port register file macros ask for 0.94 ns of hold on their write
+# data at the slow corner. Detailed routing took about 0.4 ns of hold slack
+# there that the global route estimate did not show, so the hold repair aims
+# that much higher at those clock pins. This tightens the check and relaxes
+# nothing.
+if {[llength $register_file_clock_pins] > 0} {
+  set_clock_uncertainty -hold 0.5 $register_file_clock_pins
+}
 set_load 0.01 [all_outputs]
 
 # PRDATA and PSLVERR follow the APB inputs in the same cycle, the only such
