@@ -266,11 +266,19 @@ therefore run their program a second time in segments, after the whole run. A
 segment ends 10 to 40 commands after the previous one, at a point where no
 loop body is open, so the unit goes idle there. At each end the harness compares FLAGS with the model, as at the end of
 every run, then clears all flags or a random subset with a write of FLAGS,
-reads the value left and sends the next segment. A program gives 22 to 26
-reads (``make test-top`` writes the count of each case to
-``build/top/results.txt``), and the case fails unless every flag was read both
-set and clear. The result-slot rule of a segment is checked from the model's
-state at its start.
+reads the value left and sends the next segment. A program gives 21 to 26
+reads. The case fails only on a mismatch with the model or on an assertion.
+
+Whether the reads saw each flag both set and clear depends on the program
+alone, so it is coverage and not a check. A program that raises inexact or
+saturation in every segment never reads that flag clear, and one without an
+overflow never reads overflow set. The group ``cg_flags`` (see "Functional
+cover groups") counts every FLAGS read of the suite, and ``make coverage``
+fails when a flag was never read set, never read clear, or never read set
+after a read that showed it clear. ``make test-top`` also writes the read
+count and the bits seen set and clear of each case to
+``build/top/results.txt``. The result-slot rule of a segment is checked from
+the model's state at its start.
 
 The specification promises that STATUS.IDLE and STATUS.QUIESCENT are never
 reported while a flag is still on its way. The harness therefore reads FLAGS
@@ -1985,6 +1993,9 @@ Group                     Bins
 ``cg_trap``               Every cause (1 to 6) crossed with the innermost active
                           level at the trap point (none, 0, 1 or 2), at the
                           handler's read of TRAP_CAUSE
+``cg_flags``              Each of the five sticky flags read clear, read set,
+                          and read set when the previous read of FLAGS showed
+                          it clear, at every APB read of FLAGS
 ``cg_axi_burst``          Read and write, each crossed with the burst type
                           (reserved type 3 included), the size (with a bin for
                           the refused sizes 4 to 7) and the length (1, 2 to 15,

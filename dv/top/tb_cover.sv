@@ -44,6 +44,7 @@ module tb_cover
 );
 
   localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegFlags = 12'h010;
   localparam logic [11:0] RegMode = 12'h020;
   localparam logic [11:0] RegTrapCause = 12'h030;
   localparam int CtrlAbortBit = 2;
@@ -305,6 +306,41 @@ module tb_cover
     x_cause_depth: cross cp_cause, cp_depth;
   endgroup
 
+  // Sticky flags at every APB read of FLAGS
+  // A flag counts as raised when a read shows it set and the last read before showed it clear,
+  // which a W1C write followed by a new exception gives.
+  localparam int Flags = 5;
+
+  logic             flags_read;
+  logic [Flags-1:0] flags_clear_q;
+  int               flag_index;
+  logic             flag_value;
+  logic             flag_raised;
+
+  assign flags_read = apb_read && paddr_i == RegFlags && !pslverr_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_clear_q <= '0;
+    end else if (flags_read) begin
+      flags_clear_q <= ~prdata_i[Flags-1:0];
+    end
+  end
+
+  covergroup cg_flags;
+    cp_flag: coverpoint flag_index {
+      bins invalid = {0};
+      bins overflow = {1};
+      bins underflow = {2};
+      bins inexact = {3};
+      bins saturation = {4};
+    }
+    cp_value: coverpoint flag_value {bins clear = {0}; bins set = {1};}
+    cp_raised: coverpoint flag_raised {bins raised = {1};}
+    x_flag_value: cross cp_flag, cp_value;
+    x_flag_raised: cross cp_flag, cp_raised;
+  endgroup
+
   // AXI bursts at their address handshakes
   logic       axi_write;
   logic [1:0] axi_burst;
@@ -348,12 +384,13 @@ module tb_cover
   cg_twiddle        twiddle_cover = new;
   cg_loop           loop_cover = new;
   cg_trap           trap_cover = new;
+  cg_flags          flags_cover = new;
   cg_axi_burst      axi_burst_cover = new;
   cg_axi_shape      axi_shape_cover = new;
 
   // Sampling
-  // The AXI groups are sampled twice in a cycle with both handshakes, so their variables are
-  // set with blocking assignments just before each sample.
+  // The AXI groups are sampled twice in a cycle with both handshakes and the flag group once
+  // per flag, so their variables are set with blocking assignments just before each sample.
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (cmd_fire && defined && unit inside {3'd1, 3'd2}) format_cover.sample();
@@ -364,6 +401,14 @@ module tb_cover
       if (rotator_fire && func == 5'd0 && log2n != '0) twiddle_cover.sample();
       if (loop_taken) loop_cover.sample();
       if (trap_read) trap_cover.sample();
+      if (flags_read) begin
+        for (int flag = 0; flag < Flags; flag++) begin
+          flag_index  = flag;
+          flag_value  = prdata_i[flag];
+          flag_raised = prdata_i[flag] && flags_clear_q[flag];
+          flags_cover.sample();
+        end
+      end
       if (awvalid_i && awready_i) begin
         axi_write = 1'b1;
         axi_burst = awburst_i;
