@@ -1136,6 +1136,27 @@ polls STATUS until QUIESCENT is set before it sends the next one. The AXI
 master meanwhile runs INCR, WRAP and FIXED bursts (up to eight beats) of every
 size, each inside one block, with random strobes.
 
+Both sets of cases draw their commands from one generator
+(``axi::add_core_mix`` in ``dv/top/top_core_words.cpp``), each with its own
+weights, registers and VL list. The data of a store and the first source of a
+VADD come from v1 to v6 or from the loaded registers v24 to v27 with equal
+odds, and a VADD writes one of v1 to v6.
+
+=========================== ======================= =======================
+Parameter                   ``axi_core_words_1``    ``axi_core_words_4``
+                            to ``_3``               to ``_6``
+=========================== ======================= =======================
+Stores                      35%                     38%
+Loads into v16 to v23       25%                     22%
+Loads into v24 to v27       15%                     12%
+VADD                        18%                     22%
+SETVL                       7%                      6%
+Store index registers       v8 to v11               v8 to v13
+Sink load index registers   v12 and v13             v14 and v15
+Data load index registers   v14 and v15             v28 and v29
+VL drawn by SETVL           64, 64, 33, 16 or 8     64, 64, 48, 33 or 16
+=========================== ======================= =======================
+
 For every word the harness records its core stores in program order, with the
 cycle at which each command was sent and the cycle of the STATUS read that
 closed its chunk. It also records the word's AXI beats in order, each with the
