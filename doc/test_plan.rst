@@ -266,11 +266,19 @@ therefore run their program a second time in segments, after the whole run. A
 segment ends 10 to 40 commands after the previous one, at a point where no
 loop body is open, so the unit goes idle there. At each end the harness compares FLAGS with the model, as at the end of
 every run, then clears all flags or a random subset with a write of FLAGS,
-reads the value left and sends the next segment. A program gives 22 to 26
-reads (``make test-top`` writes the count of each case to
-``build/top/results.txt``), and the case fails unless every flag was read both
-set and clear. The result-slot rule of a segment is checked from the model's
-state at its start.
+reads the value left and sends the next segment. A program gives 21 to 26
+reads. The case fails only on a mismatch with the model or on an assertion.
+
+Whether the reads saw each flag both set and clear depends on the program
+alone, so it is coverage and not a check. A program that raises inexact or
+saturation in every segment never reads that flag clear, and one without an
+overflow never reads overflow set. The group ``cg_flags`` (see "Functional
+cover groups") counts every FLAGS read of the suite, and ``make coverage``
+fails when a flag was never read set, never read clear, or never read set
+after a read that showed it clear. ``make test-top`` also writes the read
+count and the bits seen set and clear of each case to
+``build/top/results.txt``. The result-slot rule of a segment is checked from
+the model's state at its start.
 
 The specification promises that STATUS.IDLE and STATUS.QUIESCENT are never
 reported while a flag is still on its way. The harness therefore reads FLAGS
@@ -1127,6 +1135,27 @@ registers, mostly into the blocks that AXI reads. After each chunk the host
 polls STATUS until QUIESCENT is set before it sends the next one. The AXI
 master meanwhile runs INCR, WRAP and FIXED bursts (up to eight beats) of every
 size, each inside one block, with random strobes.
+
+Both sets of cases draw their commands from one generator
+(``axi::add_core_mix`` in ``dv/top/top_core_words.cpp``), each with its own
+weights, registers and VL list. The data of a store and the first source of a
+VADD come from v1 to v6 or from the loaded registers v24 to v27 with equal
+odds, and a VADD writes one of v1 to v6.
+
+=========================== ======================= =======================
+Parameter                   ``axi_core_words_1``    ``axi_core_words_4``
+                            to ``_3``               to ``_6``
+=========================== ======================= =======================
+Stores                      35%                     38%
+Loads into v16 to v23       25%                     22%
+Loads into v24 to v27       15%                     12%
+VADD                        18%                     22%
+SETVL                       7%                      6%
+Store index registers       v8 to v11               v8 to v13
+Sink load index registers   v12 and v13             v14 and v15
+Data load index registers   v14 and v15             v28 and v29
+VL drawn by SETVL           64, 64, 33, 16 or 8     64, 64, 48, 33 or 16
+=========================== ======================= =======================
 
 For every word the harness records its core stores in program order, with the
 cycle at which each command was sent and the cycle of the STATUS read that
@@ -2000,6 +2029,9 @@ Group                     Bins
 ``cg_trap``               Every cause (1 to 6) crossed with the innermost active
                           level at the trap point (none, 0, 1 or 2), at the
                           handler's read of TRAP_CAUSE
+``cg_flags``              Each of the five sticky flags read clear, read set,
+                          and read set when the previous read of FLAGS showed
+                          it clear, at every APB read of FLAGS
 ``cg_axi_burst``          Read and write, each crossed with the burst type
                           (reserved type 3 included), the size (with a bin for
                           the refused sizes 4 to 7) and the length (1, 2 to 15,
