@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
-"""Summary of the make synth reports: worst slack, ten worst paths, cells per unit."""
+"""Summary of the make synth reports: worst slack, ten worst paths, paths between units, cells per unit."""
 import re
 import sys
 from pathlib import Path
+
+# Slack in ns that every path between two units must keep for the wires between
+# the placed units, derived in the architecture document, "Timing between units"
+WIRE_ALLOWANCE = 2.0
 
 
 class ReportError(Exception):
@@ -54,6 +58,32 @@ def parse_paths(text):
     return paths
 
 
+def parse_crossings(text):
+    crossings = []
+    pairs = None
+    for line in text.splitlines():
+        match = re.fullmatch(r"crossing (\S+) (\S+) slack (-?\d+\.\d+) arrival (-?\d+\.\d+) cells (\d+) "
+                             r"through (\S+) start (\S+) end (\S+)", line.strip())
+        if match and pairs is None:
+            source, sink, slack, arrival, cells, through, start, end = match.groups()
+            crossings.append({"pair": f"{source} -> {sink}", "slack": float(slack), "arrival": float(arrival),
+                              "cells": int(cells), "through": "" if through == "-" else through,
+                              "start": start, "end": end})
+            continue
+        match = re.fullmatch(r"pairs (\d+)", line.strip())
+        if match and pairs is None:
+            pairs = int(match.group(1))
+            continue
+        raise ReportError(f"unparsed crossing line: {line!r}")
+    if pairs is None:
+        raise ReportError("the crossing report has no closing pair count")
+    if pairs != len(crossings):
+        raise ReportError(f"the crossing report counts {pairs} pairs but lists {len(crossings)}")
+    if not crossings:
+        raise ReportError("no path between units in the crossing report")
+    return crossings
+
+
 def parse_units(text):
     units = []
     for line in text.splitlines():
@@ -74,6 +104,7 @@ def main():
     try:
         summary = parse_summary(read(report_dir / "summary.rpt"))
         paths = parse_paths(read(report_dir / "setup_paths.rpt"))
+        crossings = parse_crossings(read(report_dir / "crossings.rpt"))
         units = parse_units(read(report_dir / "units.rpt"))
         constraint_lines = [line for line in read(report_dir / "check_setup.rpt").splitlines() if line.strip()]
     except ReportError as error:
@@ -89,6 +120,13 @@ def main():
     for slack, start, end in paths:
         print(f"  {slack:8.3f}  {start} -> {end}")
     print()
+    print(f"worst setup path between units, {len(crossings)} pairs, wire allowance {WIRE_ALLOWANCE:.3f} ns")
+    print(f"  {'pair':<22} {'slack':>8} {'arrival':>8} {'cells':>5}  start -> end (through)")
+    for crossing in sorted(crossings, key=lambda c: c["slack"]):
+        through = f" ({crossing['through']})" if crossing["through"] else ""
+        print(f"  {crossing['pair']:<22} {crossing['slack']:8.3f} {crossing['arrival']:8.3f} {crossing['cells']:>5}  "
+              f"{crossing['start']} -> {crossing['end']}{through}")
+    print()
     print(f"{'unit':<14} {'cells':>8} {'macros':>7}")
     for name, cells, macros in units:
         print(f"{name:<14} {cells:>8} {macros:>7}")
@@ -101,8 +139,13 @@ def main():
     else:
         print("constraint check clean")
 
+    short = [c for c in crossings if c["slack"] < WIRE_ALLOWANCE]
     if worst < 0:
         print("FAIL synth: setup slack is negative")
+    for crossing in short:
+        print(f"FAIL synth: {crossing['pair']} keeps {crossing['slack']:.3f} ns of slack, "
+              f"less than the wire allowance of {WIRE_ALLOWANCE:.3f} ns")
+    if worst < 0 or short:
         return 1
     print("PASS synth")
     return 0
