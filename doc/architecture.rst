@@ -131,32 +131,37 @@ For every ordered pair of units that a path connects, ``make synth`` reports
 the worst setup path from a flop or SRAM macro of the first unit to one of the
 second (``crossings.rpt``, with the full paths in ``crossing_paths.rpt``). A
 path through a third unit counts for the units at its two ends and names the
-one it passes. Top-level ports are left out, because their budgets come from
-the SDC. A path that leaves a unit and comes back into it through another unit
-is not reported.
+one it passes. Each step from one unit into another is counted as a hop, so a
+path from nvp_trap into nvp_issue that goes out to nvp_vrf and back has three.
+Top-level ports are left out, because their budgets come from the SDC. A path
+that leaves a unit and comes back into it through another unit is not
+reported.
 
 The netlist has no wires, so every such path must keep enough slack for the
 route between the placed units. We call this the wire allowance and estimate it
 from the size of the die and the delay of a buffered route. The synthesized
 design contains 11.71 mm\ :sup:`2` of standard cells and 6.32 mm\ :sup:`2` of
-SRAM macros (18.03 mm\ :sup:`2` in the flow's synthesis report). At the 40 %
-utilization of the layout configuration the core is 45.1 mm\ :sup:`2`, a square
-of 6.7 mm side. We take a route between units to be one side long, which is the
-distance between the centres of two units in opposite quadrants. A long route
-runs on Metal4 and Metal5, and Metal4 is the slower of the two in the platform's
-RC table (0.63 ohm and 0.17 fF per um). OpenSTA, with the slow Liberty and that
-RC distributed along the wire, times a chain of sg13g2_buf_8 repeaters every
-1.6 mm at 0.45 ns a stage, or 0.28 ns per mm, and the figure stays within
-0.01 ns per mm for spacings from 1.2 to 2 mm. One side of the die then takes
-1.9 ns, and we round the allowance up to 2.0 ns. ``make synth`` fails when a
-path between units keeps less slack than this.
+SRAM macros (18.03 mm\ :sup:`2` in the flow's synthesis report, to which the
+gain buffers add 2.2 %). At the 40 % utilization of the layout configuration
+the core is 45.1 mm\ :sup:`2`, a square of 6.7 mm side. We take a route between
+units to be one side long, which is the distance between the centres of two
+units in opposite quadrants. A long route runs on Metal4 and Metal5, and Metal4
+is the slower of the two in the platform's RC table (0.63 ohm and 0.17 fF per
+um). OpenSTA, with the slow Liberty and that RC distributed along the wire,
+times a chain of sg13g2_buf_8 repeaters every 1.6 mm at 0.45 ns a stage, or
+0.28 ns per mm, and the figure stays within 0.01 ns per mm for spacings from
+1.2 to 2 mm. One side of the die then takes 1.9 ns, and we round the allowance
+up to 2.0 ns. ``make synth`` fails when a path between units keeps less slack
+than this.
 
-The allowance covers one die side on the upper layers. A route from corner to
-corner is twice as long, and a route on Metal2 and Metal3 (the platform's
-average signal RC) takes 0.44 ns per mm, 2.9 ns across the die. The floorplan
-must therefore place the pairs with the least slack next to each other. Wires
-inside the units on such a path, clock skew between units and hold are not
-part of the allowance.
+The allowance covers one route of one die side on the upper layers, and it is
+checked once per path, whatever its hops. A path with several hops has a route
+for each of them. A route from corner to corner is twice as long, and a route
+on Metal2 and Metal3 (the platform's average signal RC) takes 0.44 ns per mm,
+2.9 ns across the die. The floorplan must therefore place the units of the
+paths with the least slack, and of the paths with several hops, next to each
+other. Wires inside the units, clock skew between units and hold are not part
+of the allowance.
 
 Where to look next
 ------------------

@@ -63,11 +63,11 @@ def parse_crossings(text):
     pairs = None
     for line in text.splitlines():
         match = re.fullmatch(r"crossing (\S+) (\S+) slack (-?\d+\.\d+) arrival (-?\d+\.\d+) cells (\d+) "
-                             r"through (\S+) start (\S+) end (\S+)", line.strip())
+                             r"hops (\d+) through (\S+) start (\S+) end (\S+)", line.strip())
         if match and pairs is None:
-            source, sink, slack, arrival, cells, through, start, end = match.groups()
+            source, sink, slack, arrival, cells, hops, through, start, end = match.groups()
             crossings.append({"pair": f"{source} -> {sink}", "slack": float(slack), "arrival": float(arrival),
-                              "cells": int(cells), "through": "" if through == "-" else through,
+                              "cells": int(cells), "hops": int(hops), "through": "" if through == "-" else through,
                               "start": start, "end": end})
             continue
         match = re.fullmatch(r"pairs (\d+)", line.strip())
@@ -121,11 +121,11 @@ def main():
         print(f"  {slack:8.3f}  {start} -> {end}")
     print()
     print(f"worst setup path between units, {len(crossings)} pairs, wire allowance {WIRE_ALLOWANCE:.3f} ns")
-    print(f"  {'pair':<22} {'slack':>8} {'arrival':>8} {'cells':>5}  start -> end (through)")
+    print(f"  {'pair':<22} {'slack':>8} {'arrival':>8} {'cells':>5} {'hops':>4}  start -> end (through)")
     for crossing in sorted(crossings, key=lambda c: c["slack"]):
         through = f" ({crossing['through']})" if crossing["through"] else ""
-        print(f"  {crossing['pair']:<22} {crossing['slack']:8.3f} {crossing['arrival']:8.3f} {crossing['cells']:>5}  "
-              f"{crossing['start']} -> {crossing['end']}{through}")
+        print(f"  {crossing['pair']:<22} {crossing['slack']:8.3f} {crossing['arrival']:8.3f} {crossing['cells']:>5} "
+              f"{crossing['hops']:>4}  {crossing['start']} -> {crossing['end']}{through}")
     print()
     print(f"{'unit':<14} {'cells':>8} {'macros':>7}")
     for name, cells, macros in units:

@@ -86,21 +86,29 @@ foreach from [lsort [dict keys $registers]] {
     }
     lappend seen $unit
 
+    # A hop is a step from one unit into another, each a route of its own
+    # after placement. Steps through the top level do not count.
     set instances {}
     set through {}
+    set last $from
+    set hops 0
     foreach point [get_property $path_end points] {
       set instance [get_full_name [[get_property $point pin] instance]]
       if {$instance ni $instances} {
         lappend instances $instance
       }
       set other [unit_of $instance]
+      if {$other ne "top" && $other ne $last} {
+        incr hops
+        set last $other
+      }
       if {$other ni [list $from $unit top] && $other ni $through} {
         lappend through $other
       }
     }
-    puts $crossings [format "crossing %s %s slack %.3f arrival %.3f cells %d through %s start %s end %s" \
+    puts $crossings [format "crossing %s %s slack %.3f arrival %.3f cells %d hops %d through %s start %s end %s" \
       $from $unit [get_property $path_end slack] [sta::time_sta_ui [$path_end data_arrival_time]] \
-      [llength $instances] [expr {[llength $through] ? [join $through ,] : "-"}] $start $end]
+      [llength $instances] $hops [expr {[llength $through] ? [join $through ,] : "-"}] $start $end]
     sta::report_path_end $path_end
     incr pairs
   }
