@@ -539,6 +539,11 @@ module nvp_formal_top
     return found;
   endfunction
 
+  // older_owes on the current records
+  function automatic logic owed_by_older(nvp_tag_t tag, reg_t r, int unsigned g);
+    return older_owes(tag, r, g, live_q, phase_q, has_q, written_q, vd_q, dest_q);
+  endfunction
+
   // Every record older than tag has cleared all its groups
   logic [Slots-1:0] uncleared;
 
@@ -663,16 +668,8 @@ module nvp_formal_top
     always_comb begin
       read_bad[b] = 1'b0;
       for (int f = 0; f < NVP_FUS; f++) begin
-        if (read_win[b][f] && (int'(read_group) >= Groups || older_owes(
-                rdreq[f].grp.tag,
-                read_reg,
-                int'(read_group),
-                live_q,
-                phase_q,
-                has_q,
-                written_q,
-                vd_q,
-                dest_q
+        if (read_win[b][f] && (int'(read_group) >= Groups || owed_by_older(
+                rdreq[f].grp.tag, read_reg, int'(read_group)
             ))) begin
           read_bad[b] = 1'b1;
         end
@@ -693,30 +690,14 @@ module nvp_formal_top
     always_comb begin
       sources_written = int'(rdreq[f].grp.group) < Groups;
       for (int k = 0; k < 3; k++) begin
-        if (rdreq[f].src_en[k] && older_owes(
-                rdreq[f].grp.tag,
-                reg_t'(rdreq[f].src_reg[k]),
-                int'(rdreq[f].grp.group[GroupW-1:0]),
-                live_q,
-                phase_q,
-                has_q,
-                written_q,
-                vd_q,
-                dest_q
+        if (rdreq[f].src_en[k] && owed_by_older(
+                rdreq[f].grp.tag, reg_t'(rdreq[f].src_reg[k]), int'(rdreq[f].grp.group[GroupW-1:0])
             )) begin
           sources_written = 1'b0;
         end
       end
-      if (rdreq[f].elem_en && (int'(rdreq[f].elem_group) >= Groups || older_owes(
-              rdreq[f].grp.tag,
-              reg_t'(rdreq[f].elem_reg),
-              int'(rdreq[f].elem_group[GroupW-1:0]),
-              live_q,
-              phase_q,
-              has_q,
-              written_q,
-              vd_q,
-              dest_q
+      if (rdreq[f].elem_en && (int'(rdreq[f].elem_group) >= Groups || owed_by_older(
+              rdreq[f].grp.tag, reg_t'(rdreq[f].elem_reg), int'(rdreq[f].elem_group[GroupW-1:0])
           ))) begin
         sources_written = 1'b0;
       end
@@ -735,17 +716,7 @@ module nvp_formal_top
     assign behind = cleared_q[write_slot[p]][write_group[p]] && !older_uncleared(
         wrreq[p].tag, uncleared, phase_q
     );
-    assign in_order = !older_owes(
-        wrreq[p].tag,
-        reg_t'(wrreq[p].vreg),
-        int'(write_group[p]),
-        live_q,
-        phase_q,
-        has_q,
-        written_q,
-        vd_q,
-        dest_q
-    );
+    assign in_order = !owed_by_older(wrreq[p].tag, reg_t'(wrreq[p].vreg), int'(write_group[p]));
 
     // Only a group the instruction has, for a destination it names
     WriteOwnGroup :
