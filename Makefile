@@ -201,7 +201,7 @@ test:
 # undecided or timed-out task counts as a failure.
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TASKS := pdr read write squash places lanes abort
+FORMAL_TASKS := pdr read write squash places lanes abort reach
 FORMAL_SV := $(wildcard dv/formal/*.sv)
 
 formal:

@@ -1293,4 +1293,32 @@ module nvp_formal_top
       (trap_state == 2'd0 && !u_trap.u_ctrl.drain_q && u_trap.u_ctrl.fault_q == '0 &&
        !u_trap.u_ctrl.irq_q && !resume_next_q && remnant == '0));
 
+  // Reach
+  // Corners that a bounded proof has to be deep enough to reach. A tag wrap is
+  // counted only when the new tag follows the previous one, because the
+  // dispatch after a squash also takes a lower tag.
+  nvp_tag_t last_tag_q;
+  logic dispatched_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      last_tag_q   <= '0;
+      dispatched_q <= 1'b0;
+    end else if (disp_fire) begin
+      last_tag_q   <= dispatched.tag;
+      dispatched_q <= 1'b1;
+    end
+  end
+
+  CoverFullWindow :
+  cover property (@(posedge clk_i) rst_n &&
+      nvp_tag_t'(issue_tail - issue_head) == nvp_tag_t'(Slots));
+  CoverTagWrap :
+  cover property (@(posedge clk_i) rst_n && disp_fire && dispatched_q &&
+      dispatched.tag < last_tag_q && dispatched.tag == last_tag_q + 1'b1);
+  CoverSquash :
+  cover property (@(posedge clk_i) rst_n && squash.valid);
+  CoverResumeDispatch :
+  cover property (@(posedge clk_i) rst_n && disp_fire && resume_next_q);
+
 endmodule
