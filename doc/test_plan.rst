@@ -1273,7 +1273,10 @@ as in nvp_top, in the harness ``dv/formal/nvp_formal_top.sv`` at two lanes and
 four registers. nvp_issue and nvp_trap are built with two groups per register,
 the smallest size at which a chain crosses from one group to the next.
 nvp_vrf only accepts eight groups, so it is built with eight and sees groups 0
-and 1. Its banks are the simulation model of nvp_ram_2p. The harness writes
+and 1. The window has four slots instead of 16 (``NVP_WINDOW_DEPTH`` set to 4
+when the RTL is read), so tags are four bits wide and wrap after 16
+dispatches. The shipped build, which does not set the define, keeps 16 slots.
+The banks of nvp_vrf are the simulation model of nvp_ram_2p. The harness writes
 zeros and never looks at operand data, so Yosys drops the bank contents. The
 design's own assertions use implication, which the Yosys front end does not
 take, so the proofs read the RTL with SYNTHESIS defined and those assertions
@@ -1357,45 +1360,76 @@ Property                Meaning
 ``InvariantStopped``
 ======================= ========================================================
 
-``dv/formal/formal.sby`` holds seven SymbiYosys tasks, each with its own
+``dv/formal/formal.sby`` holds eight SymbiYosys tasks, each with its own
 properties and a limit of 420 s. ``make formal`` runs them four at a time, and
 then ``formal-sim``. The induction that aims at the read and write properties
 for every depth runs apart from them (``make formal-induction``, section
-"Induction" below). A depth of N covers the reset cycle and the N-1 cycles
-after it. At depth 10 a group can travel from dispatch to its write and a
-load can fault and be squashed, but the window never fills, tags do not wrap,
-and a resume followed by a new dispatch is out of reach.
+"Induction" below). A depth of N covers the reset cycle, step 0, and the N-1
+cycles after it.
 
-======== ================================== =============== =====================
-Task     Properties                         Mode, depth     Result on this tree
-======== ================================== =============== =====================
-pdr      DispatchTag                        abc pdr         proved
-read     ReadAfterWrite, WriteInOrder       abc bmc3, 8     no failure
-write    WriteOwnGroup, WriteOnce,          abc bmc3, 10    no failure
+Four cover statements in the harness mark the corners of the window that a
+bounded proof has to reach. The ``reach`` task looks for them in sby's cover
+mode with ABORT requests tied off, as read and write see the design, and it
+passes only when every cover is reached. Each cover is first reached at the
+step below, so a proof sees it from a depth of one more than that step.
+
+======================= ================================================ ====
+Cover                   Reached when                                     Step
+======================= ================================================ ====
+``CoverSquash``         nvp_trap squashes                                4
+``CoverFullWindow``     nvp_issue holds four instructions                6
+``CoverResumeDispatch`` the first dispatch after a resume fires          7
+``CoverTagWrap``        a dispatch takes tag 0 right after tag 15        18
+======================= ================================================ ====
+
+The dispatch after a squash also takes a lower tag than the one before it, so
+``CoverTagWrap`` only counts a dispatch whose tag follows the previous one.
+
+The table gives each task as ``make formal`` ran it on this tree, with other
+jobs keeping the load average near 13 on eight cores. The times are
+wall-clock times from that run, which took 417 s in all, ``formal-sim``
+included.
+
+======== ================================== =============== =========== =======
+Task     Properties                         Mode, depth     Result      Time
+======== ================================== =============== =========== =======
+pdr      DispatchTag                        abc pdr         proved      34 s
+read     ReadAfterWrite, WriteInOrder       abc bmc3, 10    no failure  319 s
+write    WriteOwnGroup, WriteOnce,          abc bmc3, 11    no failure  164 s
          WriteBehindHorizon
-squash   HorizonMatches, SquashUnlanded,    abc bmc3, 10    no failure
+squash   HorizonMatches, SquashUnlanded,    abc bmc3, 11    no failure  229 s
          SquashYoungEnd, NothingLost,
          IssueOwnGroup, DispatchTag,
          DispatchFreeRecord and the five
          window invariants
-places   the invariants of the induction    abc bmc3, 6     no failure
+places   the invariants of the induction    abc bmc3, 9     no failure  211 s
          below, with traps
-lanes    ElementGroup, NoGroupSkipped       abc bmc3, 8     no failure
-abort    IssueOwnGroup, DispatchFreeRecord  abc bmc3, 10    no failure
+lanes    ElementGroup, NoGroupSkipped       abc bmc3, 14    no failure  205 s
+abort    IssueOwnGroup, DispatchFreeRecord  abc bmc3, 11    no failure  139 s
          with ABORT requests
-======== ================================== =============== =====================
+reach    the four covers                    smtbmc yices,   all reached 41 s
+                                            cover, 20
+======== ================================== =============== =========== =======
 
-These results were taken before ``RequestWritten`` was added to the harness.
-Every task of ``formal.sby`` removes that assertion, and the tasks have not
-been run again since.
+Every bounded task is deep enough for a squash, a full window and the first
+dispatch after a resume, but none reaches a tag wrap, which needs depth 19.
+So the read and write properties are checked across a wrap only by
+``formal-sim``. Every task removes ``RequestWritten``, which only
+``formal-sim`` and the induction check.
 
 The tasks read, write, squash, places and lanes tie ABORT requests off, so
 that they look at the paths without the drain that follows an abort. The write
 properties used to share one task with the squash and window properties, and
 that task came close to its limit on a loaded machine, so they now run apart.
-Deeper bounds do not fit. Run at depth 12, read had used 110 s of solver time
-when it finished its ninth cycle, and write did not finish its eleventh within
-three minutes, so both keep their depths.
+Deeper bounds do not fit, because each frame of abc bmc3 takes the solver four
+to nine times as long as the frame before. Run at a larger depth with the same
+limit, read did not finish its eleventh frame, write, squash and abort did not
+finish their twelfth, and places did not finish its tenth. We also tried other
+engines on the read properties at this size. ABC's ``pdr``, run by hand on the
+model of the read task, was still in frame 6 after 155 s. smtbmc with yices,
+given every property at once, took almost 7 minutes for step 6 alone. ABC's
+``&scorr`` ahead of ``bmc3`` halved the time of read at depth 10 (75 s
+against 152 s), which is worth one more frame at most.
 
 ``formal-sim`` runs the same harness in Verilator for 200,000 cycles of random
 choices, with every property above, the invariants of the induction and the
@@ -1404,7 +1438,10 @@ all of them. During a trap entry every unit moves at once, because
 ``EntryBounded`` in nvp_trap_ctrl relies on units that clear promptly. The run
 also fails when dispatches, reads, writes, done reports, faults, squashes,
 resumes or restarts after an abort are too few (fewer than 1000 of the first
-four, fewer than 10 of the others).
+four, fewer than 10 of the others). Verilator counts the four covers in
+``build/formal/sim/coverage.dat`` but does not fail on one that was missed.
+The run on this tree hit each of them (a full window 90,656 times, a tag wrap
+3,046 times, a squash 2,206 times and a dispatch after a resume 1,994 times).
 
 The harness found three design faults, which are fixed on this tree:
 
@@ -1589,7 +1626,7 @@ the tasks that carry the argument for the read order (``RequestWritten``,
 ``InvariantReadyBits``, ``InvariantOneWriter``, ``InvariantGroupOrder``,
 ``InvariantRecordGroups``) has an answer, and 21 tasks were not run. So
 ``ReadAfterWrite``, ``WriteInOrder`` and the write properties are still proved
-only to the depths of ``make formal`` (8 and 10).
+only to the depths of ``make formal`` (10 and 11).
 
 An earlier form of the same split, with every property checked one cycle late
 at sby's depth 2 and no layers, gave no answer on ``InvariantMirror`` in 15
@@ -1619,22 +1656,6 @@ Not checked at all: operand and result data, write-after-read order, progress
 (a hang shows only through ``EntryBounded`` and the traffic counts of
 ``formal-sim``), the real functional units, and reset after the first cycle.
 Note that the harness's ``quiescent_i`` does not look at the collectors.
-
-``make formal`` took 277 s on this tree while other jobs kept the load
-average near 15 on eight cores. Each task's wall-clock time in that run, as
-``make formal`` prints it, was well under the 420 s limit:
-
-======== =======
-Task     Time
-======== =======
-pdr      70 s
-read     121 s
-write    133 s
-squash   199 s
-places   143 s
-lanes    68 s
-abort    104 s
-======== =======
 
 Commit state
 ~~~~~~~~~~~~
