@@ -1,4 +1,6 @@
-# Induction of the read and write properties with traps tied off, one property per task
+# Induction of the read and write properties, one property per task. The
+# plain tasks run on the harness with traps tied off, and the trap_ tasks on
+# the harness with interrupts, HALT and unit faults.
 [tasks]
 tail state
 commit state
@@ -23,6 +25,10 @@ collector state
 unit state
 in_flight state
 done state
+point state
+abort_state state
+queue_flush state
+fault state
 request operands
 read_after_write events
 write_in_order events
@@ -34,6 +40,45 @@ no_group_skipped events
 dispatch_tag events
 dispatch_free_record events
 nothing_lost events
+trap_tail state tail traps
+trap_commit state commit traps
+trap_window state window traps
+trap_mirror state mirror traps
+trap_stopped state stopped traps
+trap_horizon state horizon traps
+trap_record_tag state record_tag traps
+trap_record_window state record_window traps
+trap_record_live state record_live traps
+trap_record_groups state record_groups traps
+trap_record_fields state record_fields traps
+trap_record_done state record_done traps
+trap_record_flow state record_flow traps
+trap_group_order state group_order traps
+trap_ready_bits state ready_bits traps
+trap_one_writer state one_writer traps
+trap_queue state queue traps
+trap_queue_after state queue_after traps
+trap_collector state collector traps
+trap_unit state unit traps
+trap_in_flight state in_flight traps
+trap_done state done traps
+trap_point state point traps
+trap_abort_state state abort_state traps
+trap_queue_flush state queue_flush traps
+trap_fault state fault traps
+trap_request operands request traps
+trap_read_after_write events read_after_write traps
+trap_write_in_order events write_in_order traps
+trap_write_own_group events write_own_group traps
+trap_write_once events write_once traps
+trap_write_behind_horizon events write_behind_horizon traps
+trap_issue_own_group events issue_own_group traps
+trap_no_group_skipped events no_group_skipped traps
+trap_dispatch_tag events dispatch_tag traps
+trap_dispatch_free_record events dispatch_free_record traps
+trap_nothing_lost events nothing_lost traps
+trap_squash_unlanded events squash_unlanded traps
+trap_squash_young_end events squash_young_end traps
 
 [options]
 mode prove
@@ -45,10 +90,11 @@ multiclock off
 smtbmc yices
 
 [script]
-read_rtlil induction.il
+~traps: read_rtlil induction.il
+traps: read_rtlil induction_traps.il
 
 # layers
-select -set state c:*InvariantTail c:*InvariantCommit c:*InvariantWindow c:*InvariantMirror c:*InvariantStopped c:*InvariantNoTrap c:*HorizonMatches c:*InvariantRecordTag c:*InvariantRecordInWindow c:*InvariantRecordLive c:*InvariantRecordGroups c:*InvariantRecordFields c:*InvariantRecordDone c:*InvariantRecordFlow c:*InvariantGroupOrder c:*InvariantReadyBits c:*InvariantOneWriter c:*InvariantQueue c:*InvariantQueueAfter c:*InvariantCollector c:*InvariantUnit c:*InvariantInFlight c:*InvariantDone
+select -set state c:*InvariantTail c:*InvariantCommit c:*InvariantWindow c:*InvariantMirror c:*InvariantStopped c:*InvariantNoTrap c:*HorizonMatches c:*InvariantRecordTag c:*InvariantRecordInWindow c:*InvariantRecordLive c:*InvariantRecordGroups c:*InvariantRecordFields c:*InvariantRecordDone c:*InvariantRecordFlow c:*InvariantGroupOrder c:*InvariantReadyBits c:*InvariantOneWriter c:*InvariantQueue c:*InvariantQueueAfter c:*InvariantCollector c:*InvariantUnit c:*InvariantInFlight c:*InvariantDone c:*InvariantTrapPoint c:*InvariantTrapAbort c:*InvariantTrapQueue c:*InvariantTrapFault
 select -set operands c:*RequestWritten
 
 # property of the task
@@ -75,6 +121,10 @@ collector: select -set target c:*InvariantCollector
 unit: select -set target c:*InvariantUnit
 in_flight: select -set target c:*InvariantInFlight
 done: select -set target c:*InvariantDone
+point: select -set target c:*InvariantTrapPoint
+abort_state: select -set target c:*InvariantTrapAbort
+queue_flush: select -set target c:*InvariantTrapQueue
+fault: select -set target c:*InvariantTrapFault
 request: select -set target c:*RequestWritten
 read_after_write: select -set target c:*ReadAfterWrite
 write_in_order: select -set target c:*WriteInOrder
@@ -86,6 +136,8 @@ no_group_skipped: select -set target c:*NoGroupSkipped
 dispatch_tag: select -set target c:*DispatchTag
 dispatch_free_record: select -set target c:*DispatchFreeRecord
 nothing_lost: select -set target c:*NothingLost
+squash_unlanded: select -set target c:*SquashUnlanded
+squash_young_end: select -set target c:*SquashYoungEnd
 
 # properties assumed in the same cycle
 state: select -set below c:nothing
@@ -99,4 +151,5 @@ chformal -assert -delay 1 c:* @below @target %u %d
 chformal -assert -assert2assume c:* @target %d
 
 [files]
-../../build/formal/induction.il
+~traps: ../../build/formal/induction.il
+traps: ../../build/formal/induction_traps.il

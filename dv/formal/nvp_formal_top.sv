@@ -1148,7 +1148,7 @@ module nvp_formal_top
                              collect_seal_entry == collect_fill - 1'b1)) &&
           (Traps || collect_killed == '0);
       if ((occupied & ~collect_killed & ~entry_match) != '0) collect_ok = 1'b0;
-      if (occupied_count == 2'd2 && !(group_before(
+      if (occupied_count == 2'd2 && collect_killed == '0 && !(group_before(
               collect_grp[collect_head].tag,
               collect_grp[collect_head].group,
               collect_grp[!collect_head].tag,
@@ -1321,5 +1321,112 @@ module nvp_formal_top
   assert property (@(posedge clk_i) !rst_n || Traps ||
       (trap_state == 2'd0 && !u_trap.u_ctrl.drain_q && u_trap.u_ctrl.fault_q == '0 &&
        !u_trap.u_ctrl.irq_q && !resume_next_q && remnant == '0));
+
+  // Invariants of the trap controller
+  // Once an entry has fixed its trap point, the point is the horizon, or the
+  // tail when every instruction has cleared, and no group of the trapping
+  // instruction from the point on has cleared. An interrupt point sits at the
+  // next group to issue, a fault point on a group that has issued. An
+  // interrupted VMVS is cut whole, cleared groups included.
+  logic trap_found;
+  logic trap_in_window;
+  nvp_tag_t trap_point;
+  logic [NVP_GROUP_W-1:0] point_group;
+  logic [NVP_LANE_W-1:0] point_lane;
+  logic [SlotW-1:0] point_slot;
+  logic point_ok;
+
+  assign trap_found = trap_state == 2'd1 && u_trap.u_ctrl.found_q;
+  assign trap_in_window = u_trap.u_ctrl.point_in_window_q;
+  assign trap_point = u_trap.u_ctrl.point_tag_q;
+  assign point_group = u_trap.u_ctrl.point_elem_q[NVP_ELEM_W-1:NVP_LANE_W];
+  assign point_lane = u_trap.u_ctrl.point_elem_q[NVP_LANE_W-1:0];
+  assign point_slot = trap_point[SlotW-1:0];
+
+  always_comb begin
+    point_ok = horizon.valid == trap_in_window;
+    if (trap_in_window) begin
+      if (horizon.tag != trap_point || count_t'(point_group) > issue_next[point_slot] ||
+          (point_lane != '0 && count_t'(point_group) == issue_next[point_slot])) begin
+        point_ok = 1'b0;
+      end
+      for (int g = 0; g < Groups; g++) begin
+        if (g >= int'(point_group) && has_q[point_slot][g] && cleared_q[point_slot][g] &&
+            !u_trap.u_ctrl.whole_q[point_slot]) begin
+          point_ok = 1'b0;
+        end
+      end
+    end else if (trap_point != trap_tail) begin
+      point_ok = 1'b0;
+    end
+  end
+
+  InvariantTrapPoint :
+  assert property (@(posedge clk_i) !rst_n || !trap_found || point_ok);
+
+  // Without ABORT requests there is no abort state and no drain
+  InvariantTrapAbort :
+  assert property (@(posedge clk_i) !rst_n || (Traps && Abort) ||
+      (trap_state != 2'd3 && !u_trap.u_ctrl.abort_q && !u_trap.u_ctrl.drain_q));
+
+  // Squashed slots wait in the unit queues of nvp_issue only behind the live
+  // ones, and only until the resume or restart flushes them
+  logic trap_flushing;
+
+  assign trap_flushing = trap_state == 2'd2 || trap_state == 2'd3 || u_trap.u_ctrl.drain_q;
+
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_trap_queue
+    logic [SlotW:0] read;
+    logic [SlotW:0] write;
+    logic [Slots-1:0][SlotW-1:0] slots;
+    logic ok;
+
+    assign read = u_issue.g_unit[f].u_queue.read_q;
+    assign write = u_issue.g_unit[f].u_queue.write_q;
+    assign slots = u_issue.g_unit[f].u_queue.slots_q;
+
+    always_comb begin
+      logic dead;
+      dead = 1'b0;
+      ok = 1'b1;
+      for (int i = 0; i < Slots; i++) begin
+        if ((SlotW + 1)'(i) < (SlotW + 1)'(write - read)) begin
+          if (issue_live[slots[SlotW'(read[SlotW-1:0] + SlotW'(i))]]) begin
+            if (dead) ok = 1'b0;
+          end else begin
+            dead = 1'b1;
+            if (!trap_flushing) ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    InvariantTrapQueue :
+    assert property (@(posedge clk_i) !rst_n || ok);
+  end
+
+  // A stored fault sits on a lane of a group that has issued, and neither
+  // that group nor a later one of the instruction has cleared
+  for (genvar j = 0; j < Slots; j++) begin : g_trap_fault
+    logic [NVP_GROUP_W-1:0] group;
+    logic [NVP_LANE_W-1:0] lane;
+    logic ok;
+
+    assign group = u_trap.u_ctrl.fault_q[j].group;
+    assign lane = u_trap.u_ctrl.fault_q[j].lane;
+
+    always_comb begin
+      ok = int'(group) < Groups && int'(lane) < Lanes && live_q[j] &&
+          has_q[j][GroupW'(group)] && issued_q[j][GroupW'(group)] &&
+          lanes_q[j][GroupW'(group)][LaneW'(lane)] && !u_trap.u_ctrl.whole_q[j];
+      for (int g = 0; g < Groups; g++) begin
+        if (g >= int'(group) && has_q[j][g] && cleared_q[j][g]) ok = 1'b0;
+      end
+    end
+
+    InvariantTrapFault :
+    assert property (@(posedge clk_i) !rst_n || !trap_live[j] || !u_trap.u_ctrl.fault_q[j].valid ||
+        ok);
+  end
 
 endmodule
