@@ -29,6 +29,9 @@ point state
 abort_state state
 queue_flush state
 fault state
+whole state
+resume state
+may_trap state
 request operands
 read_after_write events
 write_in_order events
@@ -66,6 +69,9 @@ trap_point state point traps
 trap_abort_state state abort_state traps
 trap_queue_flush state queue_flush traps
 trap_fault state fault traps
+trap_whole state whole traps
+trap_resume state resume traps
+trap_may_trap state may_trap traps
 trap_request operands request traps
 trap_read_after_write events read_after_write traps
 trap_write_in_order events write_in_order traps
@@ -94,7 +100,7 @@ smtbmc yices
 traps: read_rtlil induction_traps.il
 
 # layers
-select -set state c:*InvariantTail c:*InvariantCommit c:*InvariantWindow c:*InvariantMirror c:*InvariantStopped c:*InvariantNoTrap c:*HorizonMatches c:*InvariantRecordTag c:*InvariantRecordInWindow c:*InvariantRecordLive c:*InvariantRecordGroups c:*InvariantRecordFields c:*InvariantRecordDone c:*InvariantRecordFlow c:*InvariantGroupOrder c:*InvariantReadyBits c:*InvariantOneWriter c:*InvariantQueue c:*InvariantQueueAfter c:*InvariantCollector c:*InvariantUnit c:*InvariantInFlight c:*InvariantDone c:*InvariantTrapPoint c:*InvariantTrapAbort c:*InvariantTrapQueue c:*InvariantTrapFault
+select -set state c:*InvariantTail c:*InvariantCommit c:*InvariantWindow c:*InvariantMirror c:*InvariantStopped c:*InvariantNoTrap c:*HorizonMatches c:*InvariantRecordTag c:*InvariantRecordInWindow c:*InvariantRecordLive c:*InvariantRecordGroups c:*InvariantRecordFields c:*InvariantRecordDone c:*InvariantRecordFlow c:*InvariantGroupOrder c:*InvariantReadyBits c:*InvariantOneWriter c:*InvariantQueue c:*InvariantQueueAfter c:*InvariantCollector c:*InvariantUnit c:*InvariantInFlight c:*InvariantDone c:*InvariantTrapPoint c:*InvariantTrapAbort c:*InvariantTrapQueue c:*InvariantTrapFault c:*InvariantTrapWhole c:*InvariantTrapResume c:*InvariantTrapMayTrap
 select -set operands c:*RequestWritten
 
 # property of the task
@@ -125,6 +131,9 @@ point: select -set target c:*InvariantTrapPoint
 abort_state: select -set target c:*InvariantTrapAbort
 queue_flush: select -set target c:*InvariantTrapQueue
 fault: select -set target c:*InvariantTrapFault
+whole: select -set target c:*InvariantTrapWhole
+resume: select -set target c:*InvariantTrapResume
+may_trap: select -set target c:*InvariantTrapMayTrap
 request: select -set target c:*RequestWritten
 read_after_write: select -set target c:*ReadAfterWrite
 write_in_order: select -set target c:*WriteInOrder

@@ -1324,10 +1324,11 @@ module nvp_formal_top
 
   // Invariants of the trap controller
   // Once an entry has fixed its trap point, the point is the horizon, or the
-  // tail when every instruction has cleared, and no group of the trapping
-  // instruction from the point on has cleared. An interrupt point sits at the
-  // next group to issue, a fault point on a group that has issued. An
-  // interrupted VMVS is cut whole, cleared groups included.
+  // tail when every instruction has cleared. The trapping instruction has
+  // cleared every group below the point and none from it on. An interrupt
+  // point sits at the next group to issue, or at the resume element when
+  // the resumed instruction has not issued, and a fault point on its stored
+  // fault. An interrupted VMVS is cut whole, cleared groups included.
   logic trap_found;
   logic trap_in_window;
   nvp_tag_t trap_point;
@@ -1350,9 +1351,24 @@ module nvp_formal_top
           (point_lane != '0 && count_t'(point_group) == issue_next[point_slot])) begin
         point_ok = 1'b0;
       end
+      if (u_trap.u_ctrl.fault_q[point_slot].valid &&
+          {u_trap.u_ctrl.fault_q[point_slot].group, u_trap.u_ctrl.fault_q[point_slot].lane} !=
+          u_trap.u_ctrl.point_elem_q) begin
+        point_ok = 1'b0;
+      end
+      if (point_lane != '0 && count_t'(point_group) == issue_next[point_slot] &&
+          int'(point_group) < Groups &&
+          (lanes_q[point_slot][GroupW'(point_group)] & ~({Lanes{1'b1}} << point_lane)) != '0) begin
+        point_ok = 1'b0;
+      end
       for (int g = 0; g < Groups; g++) begin
         if (g >= int'(point_group) && has_q[point_slot][g] && cleared_q[point_slot][g] &&
             !u_trap.u_ctrl.whole_q[point_slot]) begin
+          point_ok = 1'b0;
+        end
+        if (g < int'(point_group) && !cleared_q[point_slot][g]) point_ok = 1'b0;
+        if (!u_trap.u_ctrl.fault_q[point_slot].valid && count_t'(g) < issue_next[point_slot] &&
+            !cleared_q[point_slot][g]) begin
           point_ok = 1'b0;
         end
       end
@@ -1406,7 +1422,9 @@ module nvp_formal_top
   end
 
   // A stored fault sits on a lane of a group that has issued, and neither
-  // that group nor a later one of the instruction has cleared
+  // that group nor a later one of the instruction has cleared. The harness
+  // may resume any instruction past its last lane, which leaves a group with
+  // no lanes, and the unit then reports lane 0.
   for (genvar j = 0; j < Slots; j++) begin : g_trap_fault
     logic [NVP_GROUP_W-1:0] group;
     logic [NVP_LANE_W-1:0] lane;
@@ -1418,7 +1436,8 @@ module nvp_formal_top
     always_comb begin
       ok = int'(group) < Groups && int'(lane) < Lanes && live_q[j] &&
           has_q[j][GroupW'(group)] && issued_q[j][GroupW'(group)] &&
-          lanes_q[j][GroupW'(group)][LaneW'(lane)] && !u_trap.u_ctrl.whole_q[j];
+          (lanes_q[j][GroupW'(group)][LaneW'(lane)] || lanes_q[j][GroupW'(group)] == '0) &&
+          !u_trap.u_ctrl.whole_q[j];
       for (int g = 0; g < Groups; g++) begin
         if (g >= int'(group) && has_q[j][g] && cleared_q[j][g]) ok = 1'b0;
       end
@@ -1428,5 +1447,53 @@ module nvp_formal_top
     assert property (@(posedge clk_i) !rst_n || !trap_live[j] || !u_trap.u_ctrl.fault_q[j].valid ||
         ok);
   end
+
+  // nvp_trap_ctrl knows a VMVS by its own flag
+  logic [Slots-1:0] whole_ok;
+
+  for (genvar j = 0; j < Slots; j++) begin : g_trap_whole
+    assign whole_ok[j] = !issue_live[j] || u_trap.u_ctrl.whole_q[j] ==
+        (issue_payload[j].uop.unit == NVP_UNIT_PERM &&
+         issue_payload[j].uop.func == 5'(NVP_PERM_VMVS));
+  end
+
+  InvariantTrapWhole :
+  assert property (@(posedge clk_i) !rst_n || &whole_ok);
+
+  // Element numbers of the trap point, the trap record and the resumed
+  // instruction name a lane the build has. Until the resumed instruction has
+  // issued a group, it waits at the resume element, and it stays in the
+  // window until it commits.
+  logic [SlotW-1:0] resumed_slot;
+  logic [NVP_ELEM_W-1:0] resumed_elem;
+
+  assign resumed_slot = u_trap.u_ctrl.res_tag_q[SlotW-1:0];
+  assign resumed_elem = u_trap.u_ctrl.res_elem_q;
+
+  InvariantTrapResume :
+  assert property (@(posedge clk_i) !rst_n ||
+      (int'(u_trap.u_ctrl.point_elem_q[NVP_LANE_W-1:0]) < Lanes &&
+       int'(u_trap.u_ctrl.rec_elem_q[NVP_LANE_W-1:0]) < Lanes &&
+       int'(resumed_elem[NVP_LANE_W-1:0]) < Lanes &&
+       (!u_trap.u_ctrl.res_live_q || u_trap.u_ctrl.res_disp_q ||
+        resumed_elem == u_trap.u_ctrl.rec_elem_q) &&
+       (!u_trap.u_ctrl.res_live_q || !u_trap.u_ctrl.res_disp_q ||
+        (nvp_tag_t'(u_trap.u_ctrl.res_tag_q - trap_head) < nvp_tag_t'(trap_tail - trap_head) &&
+         (issue_started[resumed_slot] ||
+          (issue_next[resumed_slot] == count_t'(resumed_elem[NVP_ELEM_W-1:NVP_LANE_W]) &&
+           u_trap.u_ctrl.res_tag_q == rec_tag[resumed_slot] &&
+           u_issue.start_lane_q[resumed_slot] == resumed_elem[NVP_LANE_W-1:0]))))));
+
+  // An uncommitted instruction that can trap is known as such to nvp_issue,
+  // which stops its requests during an entry
+  logic [Slots-1:0] may_trap_ok;
+
+  for (genvar j = 0; j < Slots; j++) begin : g_trap_may_trap
+    assign may_trap_ok[j] = !trap_live[j] ||
+        u_issue.may_trap_q[j] == entry_may_trap(issue_payload[j]);
+  end
+
+  InvariantTrapMayTrap :
+  assert property (@(posedge clk_i) !rst_n || &may_trap_ok);
 
 endmodule
