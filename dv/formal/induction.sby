@@ -32,6 +32,12 @@ fault state
 whole state
 resume state
 may_trap state
+remnant state
+fault_held state
+clear_order state
+unit_fault state
+landed state
+record_lanes state
 request operands
 read_after_write events
 write_in_order events
@@ -72,6 +78,12 @@ trap_fault state fault traps
 trap_whole state whole traps
 trap_resume state resume traps
 trap_may_trap state may_trap traps
+trap_remnant state remnant traps
+trap_fault_held state fault_held traps
+trap_clear_order state clear_order traps
+trap_unit_fault state unit_fault traps
+trap_landed state landed traps
+trap_record_lanes state record_lanes traps
 trap_request operands request traps
 trap_read_after_write events read_after_write traps
 trap_write_in_order events write_in_order traps
@@ -93,14 +105,14 @@ timeout 3600
 multiclock off
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 ~traps: read_rtlil induction.il
 traps: read_rtlil induction_traps.il
 
 # layers
-select -set state c:*InvariantTail c:*InvariantCommit c:*InvariantWindow c:*InvariantMirror c:*InvariantStopped c:*InvariantNoTrap c:*HorizonMatches c:*InvariantRecordTag c:*InvariantRecordInWindow c:*InvariantRecordLive c:*InvariantRecordGroups c:*InvariantRecordFields c:*InvariantRecordDone c:*InvariantRecordFlow c:*InvariantGroupOrder c:*InvariantReadyBits c:*InvariantOneWriter c:*InvariantQueue c:*InvariantQueueAfter c:*InvariantCollector c:*InvariantUnit c:*InvariantInFlight c:*InvariantDone c:*InvariantTrapPoint c:*InvariantTrapAbort c:*InvariantTrapQueue c:*InvariantTrapFault c:*InvariantTrapWhole c:*InvariantTrapResume c:*InvariantTrapMayTrap
+select -set state c:*InvariantTail c:*InvariantCommit c:*InvariantWindow c:*InvariantMirror c:*InvariantStopped c:*InvariantNoTrap c:*HorizonMatches c:*InvariantRecordTag c:*InvariantRecordInWindow c:*InvariantRecordLive c:*InvariantRecordGroups c:*InvariantRecordFields c:*InvariantRecordDone c:*InvariantRecordFlow c:*InvariantGroupOrder c:*InvariantReadyBits c:*InvariantOneWriter c:*InvariantQueue c:*InvariantQueueAfter c:*InvariantCollector c:*InvariantUnit c:*InvariantInFlight c:*InvariantDone c:*InvariantTrapPoint c:*InvariantTrapAbort c:*InvariantTrapQueue c:*InvariantTrapFault c:*InvariantTrapWhole c:*InvariantTrapResume c:*InvariantTrapMayTrap c:*InvariantTrapRemnant c:*InvariantTrapFaultHeld c:*InvariantTrapClearOrder c:*InvariantTrapUnitFault c:*InvariantLandedBehindHorizon c:*InvariantRecordLanes
 select -set operands c:*RequestWritten
 
 # property of the task
@@ -134,6 +146,12 @@ fault: select -set target c:*InvariantTrapFault
 whole: select -set target c:*InvariantTrapWhole
 resume: select -set target c:*InvariantTrapResume
 may_trap: select -set target c:*InvariantTrapMayTrap
+remnant: select -set target c:*InvariantTrapRemnant
+fault_held: select -set target c:*InvariantTrapFaultHeld
+clear_order: select -set target c:*InvariantTrapClearOrder
+unit_fault: select -set target c:*InvariantTrapUnitFault
+landed: select -set target c:*InvariantLandedBehindHorizon
+record_lanes: select -set target c:*InvariantRecordLanes
 request: select -set target c:*RequestWritten
 read_after_write: select -set target c:*ReadAfterWrite
 write_in_order: select -set target c:*WriteInOrder

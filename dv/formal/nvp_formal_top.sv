@@ -157,6 +157,12 @@ module nvp_formal_top
     if (resume_next_q) begin
       disp.resume = resume_ctx;
     end
+    // The resumed instruction has the lane it resumes at, as the one that
+    // trapped had. Without this its last group could have no lane at all.
+    if (resume_next_q && int'(resume_ctx.elem[NVP_ELEM_W-1:NVP_LANE_W]) + 1 == int'(disp.groups) &&
+        (disp.last_mask[Lanes-1:0] >> resume_ctx.elem[NVP_LANE_W-1:0]) == '0) begin
+      disp.last_mask = '1;
+    end
   end
 
   assign disp_valid = disp_valid_i;
@@ -1422,9 +1428,7 @@ module nvp_formal_top
   end
 
   // A stored fault sits on a lane of a group that has issued, and neither
-  // that group nor a later one of the instruction has cleared. The harness
-  // may resume any instruction past its last lane, which leaves a group with
-  // no lanes, and the unit then reports lane 0.
+  // that group nor a later one of the instruction has cleared
   for (genvar j = 0; j < Slots; j++) begin : g_trap_fault
     logic [NVP_GROUP_W-1:0] group;
     logic [NVP_LANE_W-1:0] lane;
@@ -1436,8 +1440,7 @@ module nvp_formal_top
     always_comb begin
       ok = int'(group) < Groups && int'(lane) < Lanes && live_q[j] &&
           has_q[j][GroupW'(group)] && issued_q[j][GroupW'(group)] &&
-          (lanes_q[j][GroupW'(group)][LaneW'(lane)] || lanes_q[j][GroupW'(group)] == '0) &&
-          !u_trap.u_ctrl.whole_q[j];
+          lanes_q[j][GroupW'(group)][LaneW'(lane)] && !u_trap.u_ctrl.whole_q[j];
       for (int g = 0; g < Groups; g++) begin
         if (g >= int'(group) && has_q[j][g] && cleared_q[j][g]) ok = 1'b0;
       end
@@ -1479,10 +1482,11 @@ module nvp_formal_top
         resumed_elem == u_trap.u_ctrl.rec_elem_q) &&
        (!u_trap.u_ctrl.res_live_q || !u_trap.u_ctrl.res_disp_q ||
         (nvp_tag_t'(u_trap.u_ctrl.res_tag_q - trap_head) < nvp_tag_t'(trap_tail - trap_head) &&
-         (issue_started[resumed_slot] ||
-          (issue_next[resumed_slot] == count_t'(resumed_elem[NVP_ELEM_W-1:NVP_LANE_W]) &&
-           u_trap.u_ctrl.res_tag_q == rec_tag[resumed_slot] &&
-           u_issue.start_lane_q[resumed_slot] == resumed_elem[NVP_LANE_W-1:0]))))));
+         u_trap.u_ctrl.res_tag_q == rec_tag[resumed_slot] &&
+         (issue_started[resumed_slot] ?
+              count_t'(resumed_elem[NVP_ELEM_W-1:NVP_LANE_W]) < issue_next[resumed_slot] :
+              (issue_next[resumed_slot] == count_t'(resumed_elem[NVP_ELEM_W-1:NVP_LANE_W]) &&
+               u_issue.start_lane_q[resumed_slot] == resumed_elem[NVP_LANE_W-1:0]))))));
 
   // An uncommitted instruction that can trap is known as such to nvp_issue,
   // which stops its requests during an entry
@@ -1495,5 +1499,134 @@ module nvp_formal_top
 
   InvariantTrapMayTrap :
   assert property (@(posedge clk_i) !rst_n || &may_trap_ok);
+
+  // Only an instruction that can trap is cut by a squash, and it keeps its
+  // record after the squash only until its kept groups have landed, which
+  // the resume waits for
+  InvariantTrapRemnant :
+  assert property (@(posedge clk_i) !rst_n ||
+      ((remnant & ~trap_q) == '0 && (remnant == '0 || trap_flushing)));
+
+  // A stored fault is held by the unit that reported it, on a job that
+  // stays in the unit until the squash
+  logic [NVP_FUS-1:0] unit_fault_held;
+  nvp_tag_t [NVP_FUS-1:0] unit_fault_tag;
+  logic [NVP_FUS-1:0][Depth-1:0] job_faulted;
+  nvp_tag_t [NVP_FUS-1:0][Depth-1:0] job_tag;
+  logic [NVP_FUS-1:0][Depth-1:0][NVP_GROUP_W-1:0] job_group;
+
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_trap_unit
+    assign unit_fault_held[f] = g_unit[f].u_unit.fault_held_q;
+    assign unit_fault_tag[f] = g_unit[f].u_unit.fault_tag_q;
+    for (genvar e = 0; e < Depth; e++) begin : g_job
+      assign job_faulted[f][e] = e < int'(g_unit[f].u_unit.count_q) &&
+          g_unit[f].u_unit.job_q[e].fault && !g_unit[f].u_unit.job_q[e].checked;
+      assign job_tag[f][e] = g_unit[f].u_unit.job_q[e].tag;
+      assign job_group[f][e] = g_unit[f].u_unit.job_q[e].group;
+    end
+  end
+
+  logic [Slots-1:0] fault_held;
+
+  always_comb begin
+    for (int j = 0; j < Slots; j++) begin
+      fault_held[j] = 1'b0;
+      for (int f = 0; f < NVP_FUS; f++) begin
+        if (unit_port(issue_payload[j]) == f && unit_fault_held[f] &&
+            unit_fault_tag[f] == rec_tag[j]) begin
+          for (int e = 0; e < Depth; e++) begin
+            if (job_faulted[f][e] && job_tag[f][e] == rec_tag[j] &&
+                job_group[f][e] == u_trap.u_ctrl.fault_q[j].group) begin
+              fault_held[j] = 1'b1;
+            end
+          end
+        end
+      end
+      if (!trap_live[j] || !u_trap.u_ctrl.fault_q[j].valid) fault_held[j] = 1'b1;
+    end
+  end
+
+  InvariantTrapFaultHeld :
+  assert property (@(posedge clk_i) !rst_n || &fault_held);
+
+  // An instruction that can trap clears its groups in order
+  logic [Slots-1:0] clear_order_ok;
+
+  always_comb begin
+    for (int j = 0; j < Slots; j++) begin
+      clear_order_ok[j] = 1'b1;
+      for (int g = 0; g < Groups; g++) begin
+        for (int h = g + 1; h < Groups; h++) begin
+          if (live_q[j] && trap_q[j] && has_q[j][g] && has_q[j][h] && !cleared_q[j][g] &&
+              cleared_q[j][h]) begin
+            clear_order_ok[j] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  InvariantTrapClearOrder :
+  assert property (@(posedge clk_i) !rst_n || &clear_order_ok);
+
+  // A unit holds a fault for the job that reported it, no job ahead of that
+  // one still waits to clear, and nvp_trap_ctrl has stored the fault
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_trap_unit_fault
+    logic ok;
+
+    always_comb begin
+      logic waiting;
+      logic found;
+      waiting = 1'b0;
+      found = 1'b0;
+      ok = 1'b1;
+      for (int e = 0; e < Depth; e++) begin
+        if (e < int'(g_unit[f].u_unit.count_q)) begin
+          if (g_unit[f].u_unit.job_q[e].fault) begin
+            found = 1'b1;
+            if (!unit_fault_held[f] || unit_fault_tag[f] != job_tag[f][e] || waiting ||
+                !u_trap.u_ctrl.fault_q[job_tag[f][e][SlotW-1:0]].valid ||
+                u_trap.u_ctrl.fault_q[job_tag[f][e][SlotW-1:0]].group != job_group[f][e]) begin
+              ok = 1'b0;
+            end
+          end
+          if (g_unit[f].u_unit.job_q[e].check && !g_unit[f].u_unit.job_q[e].checked) begin
+            waiting = 1'b1;
+          end
+        end
+      end
+      if (unit_fault_held[f] && !found) ok = 1'b0;
+    end
+
+    InvariantTrapUnitFault :
+    assert property (@(posedge clk_i) !rst_n || ok);
+  end
+
+  // Nothing younger than the horizon has been written or has landed, so a
+  // squash at the horizon finds nothing to take back
+  logic [Slots-1:0] landed_ok;
+
+  for (genvar j = 0; j < Slots; j++) begin : g_landed_check
+    assign landed_ok[j] = !live_q[j] || !horizon.valid || !nvp_older(horizon.tag, rec_tag[j]) ||
+        (landed_q[j] == '0 && written_q[j] == '0);
+  end
+
+  InvariantLandedBehindHorizon :
+  assert property (@(posedge clk_i) !rst_n || &landed_ok);
+
+  // Every group a record has keeps at least one lane
+  logic [Slots-1:0] lanes_ok;
+
+  always_comb begin
+    for (int j = 0; j < Slots; j++) begin
+      lanes_ok[j] = 1'b1;
+      for (int g = 0; g < Groups; g++) begin
+        if (live_q[j] && has_q[j][g] && lanes_q[j][g] == '0) lanes_ok[j] = 1'b0;
+      end
+    end
+  end
+
+  InvariantRecordLanes :
+  assert property (@(posedge clk_i) !rst_n || &lanes_ok);
 
 endmodule
