@@ -101,7 +101,7 @@ trap_squash_young_end events squash_young_end traps
 [options]
 mode prove
 depth 1
-timeout 3600
+timeout 1200
 multiclock off
 
 [engines]

@@ -1353,8 +1353,7 @@ module nvp_formal_top
   always_comb begin
     point_ok = horizon.valid == trap_in_window;
     if (trap_in_window) begin
-      if (horizon.tag != trap_point || count_t'(point_group) > issue_next[point_slot] ||
-          (point_lane != '0 && count_t'(point_group) == issue_next[point_slot])) begin
+      if (horizon.tag != trap_point || count_t'(point_group) > issue_next[point_slot]) begin
         point_ok = 1'b0;
       end
       if (u_trap.u_ctrl.fault_q[point_slot].valid &&
@@ -1585,6 +1584,7 @@ module nvp_formal_top
           if (g_unit[f].u_unit.job_q[e].fault) begin
             found = 1'b1;
             if (!unit_fault_held[f] || unit_fault_tag[f] != job_tag[f][e] || waiting ||
+                !g_unit[f].u_unit.job_q[e].check || g_unit[f].u_unit.job_q[e].checked ||
                 !u_trap.u_ctrl.fault_q[job_tag[f][e][SlotW-1:0]].valid ||
                 u_trap.u_ctrl.fault_q[job_tag[f][e][SlotW-1:0]].group != job_group[f][e]) begin
               ok = 1'b0;
