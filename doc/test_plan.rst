@@ -1435,17 +1435,31 @@ fault is shown only by the abort task and ``formal-sim``.
 Induction
 ~~~~~~~~~
 
-``make formal-induction`` tries to prove the read and write properties for
-every depth with traps tied off. It builds the harness once with ``Traps`` set
-to 0, which ties the interrupt, HALT and ABORT requests and the unit faults
-low, and leaves every other input free (``dv/formal/induction.ys``). The
-target properties alone are not inductive, because an arbitrary state can hold
-a collector entry or a unit job that no record knows about. The invariants
-below rule such states out. Each is a clocked ``assert property`` in the
-harness, so the induction has to prove it along with the targets, and
-``formal-sim`` checks it with traps on. They read the design's registers by
-hierarchical name and add nothing to the RTL. A slot in nvp_issue's window is
-called tracked below.
+``make formal-induction`` proves the read and write properties for every
+depth at the smallest size at which they can fail: two lanes, four registers,
+two groups per register and a window of four instructions. The package takes
+the window depth from the define ``NVP_WINDOW_DEPTH``, so both harness builds
+read the RTL with ``-DNVP_WINDOW_DEPTH=4``, which gives two slot bits and four
+tag bits. With four slots the window fills and wraps within a few cycles, and
+every slot is taken again by younger instructions. The shipped build keeps a
+window of 16, and nothing below was run at that depth.
+
+The target builds the harness twice. ``dv/formal/induction.ys`` sets
+``Traps`` to 0, which ties the interrupt, HALT and ABORT requests and the unit
+faults low. ``dv/formal/induction_traps.ys`` sets ``Traps`` to 1 and
+``Abort`` to 0, so that interrupts, HALT requests, unit faults, squashes and
+resumes are free and only ABORT requests are tied off. Every other input is
+free in both builds.
+
+The target properties alone are not inductive, because an arbitrary state can
+hold a collector entry or a unit job that no record knows about, or a trap
+point that no fault or interrupt could have chosen. The invariants below rule
+such states out. Each is a clocked ``assert property`` of one expression in
+the harness, so the induction has to prove it along with the targets, and
+``formal-sim`` checks it with traps and aborts on. They read the design's
+registers by hierarchical name and add nothing to the RTL. A slot in
+nvp_issue's window is called tracked below. The first group of invariants
+covers the records, the scoreboard and the places a group can be in:
 
 =========================== ====================================================
 Invariant                   Meaning
@@ -1502,6 +1516,68 @@ Invariant                   Meaning
                             record still owes
 =========================== ====================================================
 
+With traps the step also needs the state of nvp_trap_ctrl and of the squash
+and resume. Each invariant of this second group was written to rule out the
+starting state of a counterexample to induction of a trap task:
+
+================================ ===============================================
+Invariant                        Meaning
+================================ ===============================================
+``InvariantTrapPoint``           Once an entry has fixed its trap point, the
+                                 point is the horizon, or the tail when nothing
+                                 is left to clear. The trapping instruction has
+                                 cleared every group below the point and,
+                                 unless it is an interrupted VMVS, none from it
+                                 on. A fault point is the stored fault. An
+                                 interrupt point is at the next group to issue,
+                                 every issued group has cleared, and a point
+                                 at a resume element has no lane below it
+``InvariantTrapFault``           A stored fault of an instruction in nvp_trap's
+                                 window is on a lane of a group that has
+                                 issued, and neither that group nor a later one
+                                 has cleared
+``InvariantTrapFaultHeld``       The unit that reported a stored fault still
+                                 holds it, with the faulted job of that group
+``InvariantTrapUnitFault``       A faulted job is the one its unit holds, no
+                                 job ahead of it waits to clear, and
+                                 nvp_trap_ctrl has stored its fault
+``InvariantTrapClearOrder``      An instruction that can trap clears its groups
+                                 in order
+``InvariantTrapQueue``           Squashed slots wait in a unit queue of
+                                 nvp_issue only behind live ones, and only
+                                 while nvp_trap is stopped, aborting or
+                                 draining
+``InvariantTrapRemnant``         The record of a trapping instruction outlives
+                                 its squash only while nvp_trap is stopped,
+                                 aborting or draining, and only an instruction
+                                 that can trap is cut back
+``InvariantTrapResume``          The trap point, the trap record and the
+                                 resumed instruction name lanes the build has.
+                                 The resumed instruction waits at its resume
+                                 element until it issues a group and stays in
+                                 the window until it commits
+``InvariantTrapWhole``           nvp_trap_ctrl flags exactly the VMVS
+                                 instructions in the window
+``InvariantTrapMayTrap``         nvp_issue's may-trap flag is right for every
+                                 instruction that has not committed
+``InvariantTrapAbort``           Without ABORT requests there is no abort
+                                 state, abort flag or drain
+``InvariantLandedBehindHorizon`` Nothing younger than the horizon has been
+                                 written or has landed
+``InvariantRecordLanes``         Every group a record has keeps at least one
+                                 lane
+================================ ===============================================
+
+A squash kills collector entries, which then leave without being seen, so
+``InvariantCollector`` checks the program order of two entries only when
+neither is killed. The trap tasks also showed a gap in the traffic. The
+harness dispatched the first instruction after a resume with the resume
+context but otherwise free, so it could resume an instruction past its last
+lane and leave it a group with no lanes. A squash then stopped at that job in
+the unit stand-in and dropped the older jobs behind it (``SquashYoungEnd``).
+The resumed instruction now has a full last group when its resume element
+lies past the last lane, as the instruction that trapped had that lane.
+
 The invariants carry the argument for ``ReadAfterWrite``, which has two cases.
 An older instruction that still owes register r group g has either not issued
 g, and then rule 1 holds back every younger issue of g
@@ -1509,111 +1585,143 @@ g, and then rule 1 holds back every younger issue of g
 then the ready bit of r group g is clear (``InvariantReadyBits``) and no
 reader of it is offered. ``RequestWritten`` states this for the request, and
 ``ReadAfterWrite`` then only has to find the bank read among the request's
-operands. In a copy of the tree with rule 1 taken out of nvp_issue
-(``blocked`` tied low), ``formal-sim`` fails ``RequestWritten`` on all five
-units, beside ``ReadAfterWrite``, ``InvariantGroupOrder`` and
-``InvariantReadyBits``. The write properties rest on every job of a stand-in
-being the group of a live record with the same written flags and destinations.
+operands. The write properties rest on every job of a stand-in being the group
+of a live record with the same written flags and destinations. With traps,
+the squash must find nothing written at or past the trap point
+(``InvariantTrapPoint``, ``InvariantLandedBehindHorizon``), and the kept
+groups of the trapping instruction must all be in its unit, so that the
+resume, which waits for quiescent units, finds the record finished
+(``InvariantTrapRemnant``).
 
-A single induction over all of these properties does not close. Its step,
-with every property at once at sby's depth 2, gave no answer from yices in 24
-minutes or from bitwuzla in 23 minutes, and ABC's bit-level ``ind`` on the
-same step gave none in 15 minutes. ``abc pdr`` did not close either. With
-traps tied off it was in frame 8 on ``ReadAfterWrite`` and ``WriteInOrder``
-when it was stopped after 706 s of solver time, and in frame 6 after 222 s
-when ABC's ``scorr`` had first merged the latches that mirror each other
-(2,485 down to 1,773).
-
-``dv/formal/induction.sby`` therefore splits the step into one task per
-property, 34 in all. A task checks its property in the cycle after one in
-which it held, and assumes every other property in that earlier cycle
+A single induction over all of these properties does not close. At a window
+of 16 its step, with every property at once at sby's depth 2, gave no answer
+from yices in 24 minutes or from bitwuzla in 23 minutes, and ``abc pdr`` was
+still in frame 8 after 706 s. ``dv/formal/induction.sby`` therefore splits the
+step into one task per property. A task checks its property in the cycle after
+one in which it held, and assumes every other property in that earlier cycle
 (``chformal -delay 1``). The properties come in three layers, and a task also
 assumes the lower layers in the cycle it checks:
 
 ========= =====================================================================
 Layer     Properties
 ========= =====================================================================
-state     the invariants of the table above, the five window invariants and
-          ``HorizonMatches``
+state     the invariants of both tables above except ``RequestWritten``, the
+          five window invariants and ``HorizonMatches``
 operands  ``RequestWritten``
 events    ``ReadAfterWrite``, ``WriteInOrder``, ``WriteOwnGroup``,
           ``WriteOnce``, ``WriteBehindHorizon``, ``IssueOwnGroup``,
-          ``NoGroupSkipped``, ``DispatchTag``, ``DispatchFreeRecord`` and
-          ``NothingLost``
+          ``NoGroupSkipped``, ``DispatchTag``, ``DispatchFreeRecord``,
+          ``NothingLost``, and with traps ``SquashUnlanded`` and
+          ``SquashYoungEnd``
 ========= =====================================================================
 
-Together the tasks are one induction. The base case of each task checks the
-reset cycle. If all properties hold in one cycle, the state tasks give the
-state layer in the next cycle, the operands task then gives
+Together the tasks of one build are one induction. The base case of each task
+checks the reset cycle. If all properties hold in one cycle, the state tasks
+give the state layer in the next cycle, the operands task then gives
 ``RequestWritten``, and the events tasks the rest. No task assumes its own
 layer or a higher one in the cycle it checks. Each property is checked in the
 cycle it describes (``chformal -early``), so sby's depth of 1 is one whole
 step. We checked on a two-flop design, whose property fails two cycles after
 reset, that sby's own preparation keeps the delay: its task fails, where an
-assumption in the same cycle would let it pass. ``SquashUnlanded``,
-``SquashYoungEnd`` and ``ElementGroup`` are left out, because nothing is
-squashed with traps tied off and no other property needs the element address.
-Note that a task that does not pass leaves every other proof resting on an
-unproved assumption. The read and write properties are proved for every depth
-only when all 34 tasks pass.
+assumption in the same cycle would let it pass. A task that does not pass
+leaves every other proof of its build resting on an unproved assumption, so
+the properties are proved for every depth only when every task of the build
+passes. Every assertion of a build is the target of one of its tasks, which we
+checked by listing the assertion cells of both builds against the task
+targets.
 
-On this tree the tasks ran two at a time beside three layout runs and a CI
-run, at low priority, so that a task got only a few percent of a core. The
-table gives each task's result, its wall-clock time and the processor time
-that sby counted for it. sby does not count a solver that it stops at the
-time limit, so that figure for ``write_in_order`` is read from ``ps``. Tasks
-that are not listed were not run.
+The plain tasks run on the build without traps, 47 in all, and the ``trap_``
+tasks of the same names on the build with traps, 48 in all.
+``InvariantNoTrap`` only holds without traps. ``SquashUnlanded`` and
+``SquashYoungEnd`` only run with traps, because nothing is squashed without
+them. ``ElementGroup`` is left out of both, as no other property needs the
+element address. Every task uses ``smtbmc bitwuzla`` with a limit of 1,200 s.
+yices was much slower at this size: ``InvariantRecordFlow`` took 323 s of
+processor time with it and 14 s with bitwuzla, and ``InvariantQueueAfter``
+gave no answer from yices within 300 s and passed with bitwuzla in 33 s.
 
-======================== ============================== ========== ==============
-Task                     Result                         Wall clock Processor time
-======================== ============================== ========== ==============
-``tail``                 proved                         115 s      26 s
-``commit``               proved                         78 s       26 s
-``window``               proved                         49 s       34 s
-``stopped``              proved                         45 s       21 s
-``no_trap``              proved                         486 s      32 s
-``request``              no answer, stopped             1,251 s    not recorded
-``write_in_order``       no answer at the 3,600 s limit 3,601 s    about 180 s
-``write_own_group``      proved                         355 s      31 s
-``write_once``           proved                         192 s      27 s
-``write_behind_horizon`` proved                         181 s      96 s
-``issue_own_group``      stopped before its step        496 s      not recorded
-``record_flow``          stopped before its step        26 s       not recorded
-``dispatch_tag``         proved                         788 s      22 s
-======================== ============================== ========== ==============
+Every task of both builds passes on this tree, so ``ReadAfterWrite``,
+``WriteInOrder``, ``WriteOwnGroup``, ``WriteOnce``, ``WriteBehindHorizon``
+and ``RequestWritten`` hold for every depth at two lanes, four registers, two
+groups and a window of four, both with traps tied off and with interrupts,
+HALT requests and unit faults. The tasks ran two at a time at low priority,
+beside two layout runs, a synthesis and another formal run, and all 95 took
+13 minutes. The table gives each task's wall-clock time and the processor time
+that sby counted for it.
 
-Nine tasks are proved, five of the 23 state tasks and four of the ten events
-tasks. ``WriteOwnGroup``, ``WriteOnce`` and ``WriteBehindHorizon`` hold for
-every depth provided that the properties of the other tasks do, but none of
-the tasks that carry the argument for the read order (``RequestWritten``,
-``InvariantReadyBits``, ``InvariantOneWriter``, ``InvariantGroupOrder``,
-``InvariantRecordGroups``) has an answer, and 21 tasks were not run. So
-``ReadAfterWrite``, ``WriteInOrder`` and the write properties are still proved
-only to the depths of ``make formal`` (8 and 10).
+================================ ======================== ============= ===========
+Property                         Task                     Without traps With traps
+================================ ======================== ============= ===========
+``InvariantTail``                ``tail``                 15 s / 15 s   16 s / 15 s
+``InvariantCommit``              ``commit``               13 s / 13 s   14 s / 14 s
+``InvariantWindow``              ``window``               17 s / 15 s   16 s / 15 s
+``InvariantMirror``              ``mirror``               21 s / 19 s   22 s / 20 s
+``InvariantStopped``             ``stopped``              8 s / 8 s     17 s / 16 s
+``InvariantNoTrap``              ``no_trap``              16 s / 15 s   not a task
+``HorizonMatches``               ``horizon``              11 s / 11 s   9 s / 10 s
+``InvariantRecordTag``           ``record_tag``           15 s / 15 s   15 s / 15 s
+``InvariantRecordInWindow``      ``record_window``        16 s / 17 s   18 s / 17 s
+``InvariantRecordLive``          ``record_live``          16 s / 16 s   13 s / 13 s
+``InvariantRecordGroups``        ``record_groups``        16 s / 16 s   18 s / 17 s
+``InvariantRecordFields``        ``record_fields``        15 s / 15 s   15 s / 15 s
+``InvariantRecordDone``          ``record_done``          15 s / 15 s   16 s / 15 s
+``InvariantRecordFlow``          ``record_flow``          19 s / 19 s   17 s / 16 s
+``InvariantGroupOrder``          ``group_order``          16 s / 17 s   16 s / 15 s
+``InvariantReadyBits``           ``ready_bits``           20 s / 21 s   22 s / 22 s
+``InvariantOneWriter``           ``one_writer``           15 s / 16 s   16 s / 16 s
+``InvariantQueue``               ``queue``                21 s / 21 s   17 s / 17 s
+``InvariantQueueAfter``          ``queue_after``          40 s / 39 s   44 s / 43 s
+``InvariantCollector``           ``collector``            26 s / 28 s   30 s / 31 s
+``InvariantUnit``                ``unit``                 53 s / 52 s   72 s / 70 s
+``InvariantInFlight``            ``in_flight``            20 s / 21 s   54 s / 54 s
+``InvariantDone``                ``done``                 13 s / 15 s   14 s / 15 s
+``InvariantTrapPoint``           ``point``                6 s / 7 s     14 s / 15 s
+``InvariantTrapAbort``           ``abort_state``          15 s / 17 s   14 s / 14 s
+``InvariantTrapQueue``           ``queue_flush``          8 s / 10 s    16 s / 17 s
+``InvariantTrapFault``           ``fault``                7 s / 8 s     16 s / 17 s
+``InvariantTrapWhole``           ``whole``                14 s / 16 s   13 s / 13 s
+``InvariantTrapResume``          ``resume``               14 s / 16 s   15 s / 15 s
+``InvariantTrapMayTrap``         ``may_trap``             14 s / 16 s   12 s / 13 s
+``InvariantTrapRemnant``         ``remnant``              7 s / 9 s     13 s / 15 s
+``InvariantTrapFaultHeld``       ``fault_held``           10 s / 9 s    12 s / 14 s
+``InvariantTrapClearOrder``      ``clear_order``          24 s / 22 s   17 s / 19 s
+``InvariantTrapUnitFault``       ``unit_fault``           8 s / 9 s     14 s / 15 s
+``InvariantLandedBehindHorizon`` ``landed``               17 s / 18 s   16 s / 17 s
+``InvariantRecordLanes``         ``record_lanes``         15 s / 15 s   10 s / 12 s
+``RequestWritten``               ``request``              12 s / 11 s   10 s / 11 s
+``ReadAfterWrite``               ``read_after_write``     13 s / 11 s   8 s / 9 s
+``WriteInOrder``                 ``write_in_order``       14 s / 11 s   7 s / 9 s
+``WriteOwnGroup``                ``write_own_group``      14 s / 12 s   8 s / 9 s
+``WriteOnce``                    ``write_once``           14 s / 11 s   7 s / 8 s
+``WriteBehindHorizon``           ``write_behind_horizon`` 12 s / 10 s   8 s / 9 s
+``IssueOwnGroup``                ``issue_own_group``      9 s / 8 s     8 s / 9 s
+``NoGroupSkipped``               ``no_group_skipped``     9 s / 8 s     7 s / 9 s
+``DispatchTag``                  ``dispatch_tag``         10 s / 9 s    9 s / 10 s
+``DispatchFreeRecord``           ``dispatch_free_record`` 16 s / 15 s   12 s / 13 s
+``NothingLost``                  ``nothing_lost``         9 s / 9 s     8 s / 9 s
+``SquashUnlanded``               ``squash_unlanded``      not a task    13 s / 14 s
+``SquashYoungEnd``               ``squash_young_end``     not a task    9 s / 11 s
+================================ ======================== ============= ===========
 
-An earlier form of the same split, with every property checked one cycle late
-at sby's depth 2 and no layers, gave no answer on ``InvariantMirror`` in 15
-minutes. We also ran ABC's bit-level ``ind`` by hand on 20 of the properties,
-each against all the others in both cycles. That
-check is weaker than a task, because it assumes the other properties in the
-cycle it checks, but it shows where the solver time goes. It closed within
-31 s for 15 of them and gave no answer within 90 s for
-``InvariantGroupOrder``, ``InvariantOneWriter``, ``InvariantReadyBits``,
-``InvariantCollector`` and ``InvariantInFlight``. These, ``RequestWritten`` and
-the properties that search the records for an older writer
-(``ReadAfterWrite``, ``WriteInOrder``) are the ones to give more time or to
-split further, for example by register group.
+To see that the assumptions of a task do not rule out every state, we took
+rule 1 out of nvp_issue in a copy of the tree (``blocked`` tied low) and ran
+some of the tasks on it. ``request``, ``trap_request`` and ``group_order``
+then fail their induction step, and ``ready_bits`` still passes. The same
+copy fails ``RequestWritten`` on all five units in ``formal-sim``, beside
+``ReadAfterWrite``, ``InvariantGroupOrder`` and ``InvariantReadyBits``.
 
-With traps on, the single induction failed at once. In its counterexample
-nvp_trap_ctrl is in Entry with a trap point (``point_tag_q``) at the head of
-the window whose groups have all cleared, so that no horizon is left, and with
-``drain_q`` set although ABORT is tied off. nvp_trap_commit then commits that
-instruction in the very cycle in which the squash cuts the window back to it,
-which puts the head past the tail. The invariants it lacks belong to
-nvp_trap_ctrl: the trap point is the horizon (or the tail) and lies at or
-below the groups that have issued, a stored fault sits on a group that has
-issued, the drain follows only an abort, and the resume context matches the
-record of the resumed instruction. They have not been written.
+The proofs leave these out:
+
+- ABORT requests. Both builds tie them off, and the drain and restart after
+  an abort are covered only by the ``abort`` task of ``make formal`` (bounded)
+  and by ``formal-sim``.
+- Larger sizes. Nothing was proved at a window of 16, with more lanes or
+  registers, or with more than two groups. ``formal-sim`` checks every
+  invariant in simulation. On this tree its testbench passed at a window of
+  16 and at a window of four, with six seeds at each depth.
+- The real functional units, nvp_loop and the fetch path. The first
+  instruction after a resume is free apart from its resume context and the
+  lane rule above.
 
 Not checked at all: operand and result data, write-after-read order, progress
 (a hang shows only through ``EntryBounded`` and the traffic counts of
