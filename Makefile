@@ -229,18 +229,21 @@ formal-proof: dv/formal/formal.sby $(FORMAL_SV) $(RTL_SRC)
 	  else echo "FAIL formal-$$t ($${status:-no status}, see $(FORMAL_BUILD)/$$t.log)" >> $(FORMAL_BUILD)/results.txt; fi; done
 
 # Unbounded proof of the read and write properties, one sby task per property
-# of dv/formal/induction.sby, with traps tied off and with traps. Its tasks
-# together take far longer than make formal, which leaves it out. FORMAL_JOBS
-# sets how many tasks run at once.
+# of dv/formal/induction.sby, on three builds of the harness: traps tied off,
+# traps without ABORT, and traps with ABORT. Its tasks together take far
+# longer than make formal, which leaves it out. FORMAL_JOBS sets how many
+# tasks run at once.
 FORMAL_JOBS ?= 2
 INDUCTION_TASKS := $(shell sed -n '/^\[tasks\]/,/^$$/{/^[a-z]/s/ .*//p}' dv/formal/induction.sby)
 
-$(FORMAL_BUILD)/induction.il $(FORMAL_BUILD)/induction_traps.il: $(FORMAL_BUILD)/%.il: dv/formal/%.ys $(FORMAL_SV) $(RTL_SRC)
+INDUCTION_IL := $(FORMAL_BUILD)/induction.il $(FORMAL_BUILD)/induction_traps.il $(FORMAL_BUILD)/induction_abort.il
+
+$(INDUCTION_IL): $(FORMAL_BUILD)/%.il: dv/formal/%.ys $(FORMAL_SV) $(RTL_SRC)
 	@mkdir -p $(@D)
 	@cd dv/formal && $(YOSYS) -q -l $(CURDIR)/$(FORMAL_BUILD)/$*_il.log \
 	  -p "script $*.ys; write_rtlil $(CURDIR)/$@"
 
-formal-induction: $(FORMAL_BUILD)/induction.il $(FORMAL_BUILD)/induction_traps.il dv/formal/induction.sby
+formal-induction: $(INDUCTION_IL) dv/formal/induction.sby
 	@rm -f $(FORMAL_BUILD)/induction.txt; start=$$(date +%s); \
 	printf '%s\n' $(INDUCTION_TASKS) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
 	  'cd dv/formal && $(SBY) -f -d $(CURDIR)/$(FORMAL_BUILD)/induction_{} induction.sby {} \

@@ -1,54 +1,55 @@
 # Induction of the read and write properties, one property per task. The
-# plain tasks run on the harness with traps tied off, and the trap_ tasks on
-# the harness with interrupts, HALT and unit faults.
+# plain tasks run on the harness with traps tied off, the trap_ tasks on the
+# harness with interrupts, HALT and unit faults, and the abort_ tasks on the
+# harness with ABORT requests as well.
 [tasks]
-tail state
-commit state
-window state
-mirror state
-stopped state
-no_trap state
-horizon state
-record_tag state
-record_window state
-record_live state
-record_groups state
-record_fields state
-record_done state
-record_flow state
-group_order state
-ready_bits state
-one_writer state
-queue state
-queue_after state
-collector state
-unit state
-in_flight state
-done state
-point state
-abort_state state
-queue_flush state
-fault state
-whole state
-resume state
-may_trap state
-remnant state
-fault_held state
-clear_order state
-unit_fault state
-landed state
-record_lanes state
-request operands
-read_after_write events
-write_in_order events
-write_own_group events
-write_once events
-write_behind_horizon events
-issue_own_group events
-no_group_skipped events
-dispatch_tag events
-dispatch_free_record events
-nothing_lost events
+tail state plain
+commit state plain
+window state plain
+mirror state plain
+stopped state plain
+no_trap state plain
+horizon state plain
+record_tag state plain
+record_window state plain
+record_live state plain
+record_groups state plain
+record_fields state plain
+record_done state plain
+record_flow state plain
+group_order state plain
+ready_bits state plain
+one_writer state plain
+queue state plain
+queue_after state plain
+collector state plain
+unit state plain
+in_flight state plain
+done state plain
+point state plain
+no_abort state plain
+queue_flush state plain
+fault state plain
+whole state plain
+resume state plain
+may_trap state plain
+remnant state plain
+fault_held state plain
+clear_order state plain
+unit_fault state plain
+landed state plain
+record_lanes state plain
+request operands plain
+read_after_write events plain
+write_in_order events plain
+write_own_group events plain
+write_once events plain
+write_behind_horizon events plain
+issue_own_group events plain
+no_group_skipped events plain
+dispatch_tag events plain
+dispatch_free_record events plain
+nothing_lost events plain
 trap_tail state tail traps
 trap_commit state commit traps
 trap_window state window traps
@@ -72,7 +73,7 @@ trap_unit state unit traps
 trap_in_flight state in_flight traps
 trap_done state done traps
 trap_point state point traps
-trap_abort_state state abort_state traps
+trap_no_abort state no_abort traps
 trap_queue_flush state queue_flush traps
 trap_fault state fault traps
 trap_whole state whole traps
@@ -97,6 +98,53 @@ trap_dispatch_free_record events dispatch_free_record traps
 trap_nothing_lost events nothing_lost traps
 trap_squash_unlanded events squash_unlanded traps
 trap_squash_young_end events squash_young_end traps
+abort_tail state tail aborts
+abort_commit state commit aborts
+abort_window state window aborts
+abort_mirror state mirror aborts
+abort_stopped state stopped aborts
+abort_horizon state horizon aborts
+abort_record_tag state record_tag aborts
+abort_record_window state record_window aborts
+abort_record_live state record_live aborts
+abort_record_groups state record_groups aborts
+abort_record_fields state record_fields aborts
+abort_record_done state record_done aborts
+abort_record_flow state record_flow aborts
+abort_group_order state group_order aborts
+abort_ready_bits state ready_bits aborts
+abort_one_writer state one_writer aborts
+abort_queue state queue aborts
+abort_queue_after state queue_after aborts
+abort_collector state collector aborts
+abort_unit state unit aborts
+abort_in_flight state in_flight aborts
+abort_done state done aborts
+abort_point state point aborts
+abort_queue_flush state queue_flush aborts
+abort_fault state fault aborts
+abort_whole state whole aborts
+abort_resume state resume aborts
+abort_may_trap state may_trap aborts
+abort_remnant state remnant aborts
+abort_fault_held state fault_held aborts
+abort_clear_order state clear_order aborts
+abort_unit_fault state unit_fault aborts
+abort_landed state landed aborts
+abort_record_lanes state record_lanes aborts
+abort_request operands request aborts
+abort_read_after_write events read_after_write aborts
+abort_write_in_order events write_in_order aborts
+abort_write_own_group events write_own_group aborts
+abort_write_once events write_once aborts
+abort_write_behind_horizon events write_behind_horizon aborts
+abort_issue_own_group events issue_own_group aborts
+abort_no_group_skipped events no_group_skipped aborts
+abort_dispatch_tag events dispatch_tag aborts
+abort_dispatch_free_record events dispatch_free_record aborts
+abort_nothing_lost events nothing_lost aborts
+abort_squash_unlanded events squash_unlanded aborts
+abort_squash_young_end events squash_young_end aborts
 
 [options]
 mode prove
@@ -108,8 +156,9 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-~traps: read_rtlil induction.il
+plain: read_rtlil induction.il
 traps: read_rtlil induction_traps.il
+aborts: read_rtlil induction_abort.il
 
 # layers
 select -set state c:*InvariantTail c:*InvariantCommit c:*InvariantWindow c:*InvariantMirror c:*InvariantStopped c:*InvariantNoTrap c:*HorizonMatches c:*InvariantRecordTag c:*InvariantRecordInWindow c:*InvariantRecordLive c:*InvariantRecordGroups c:*InvariantRecordFields c:*InvariantRecordDone c:*InvariantRecordFlow c:*InvariantGroupOrder c:*InvariantReadyBits c:*InvariantOneWriter c:*InvariantQueue c:*InvariantQueueAfter c:*InvariantCollector c:*InvariantUnit c:*InvariantInFlight c:*InvariantDone c:*InvariantTrapPoint c:*InvariantTrapAbort c:*InvariantTrapQueue c:*InvariantTrapFault c:*InvariantTrapWhole c:*InvariantTrapResume c:*InvariantTrapMayTrap c:*InvariantTrapRemnant c:*InvariantTrapFaultHeld c:*InvariantTrapClearOrder c:*InvariantTrapUnitFault c:*InvariantLandedBehindHorizon c:*InvariantRecordLanes
@@ -140,7 +189,7 @@ unit: select -set target c:*InvariantUnit
 in_flight: select -set target c:*InvariantInFlight
 done: select -set target c:*InvariantDone
 point: select -set target c:*InvariantTrapPoint
-abort_state: select -set target c:*InvariantTrapAbort
+no_abort: select -set target c:*InvariantTrapAbort
 queue_flush: select -set target c:*InvariantTrapQueue
 fault: select -set target c:*InvariantTrapFault
 whole: select -set target c:*InvariantTrapWhole
@@ -178,5 +227,6 @@ chformal -assert -delay 1 c:* @below @target %u %d
 chformal -assert -assert2assume c:* @target %d
 
 [files]
-~traps: ../../build/formal/induction.il
+plain: ../../build/formal/induction.il
 traps: ../../build/formal/induction_traps.il
+aborts: ../../build/formal/induction_abort.il

@@ -1154,6 +1154,7 @@ module nvp_formal_top
                              collect_seal_entry == collect_fill - 1'b1)) &&
           (Traps || collect_killed == '0);
       if ((occupied & ~collect_killed & ~entry_match) != '0) collect_ok = 1'b0;
+      // killed entries leave unseen, so only a pair of live ones is ordered
       if (occupied_count == 2'd2 && collect_killed == '0 && !(group_before(
               collect_grp[collect_head].tag,
               collect_grp[collect_head].group,
