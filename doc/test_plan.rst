@@ -1444,12 +1444,14 @@ tag bits. With four slots the window fills and wraps within a few cycles, and
 every slot is taken again by younger instructions. The shipped build keeps a
 window of 16, and nothing below was run at that depth.
 
-The target builds the harness twice. ``dv/formal/induction.ys`` sets
+The target builds the harness three times. ``dv/formal/induction.ys`` sets
 ``Traps`` to 0, which ties the interrupt, HALT and ABORT requests and the unit
 faults low. ``dv/formal/induction_traps.ys`` sets ``Traps`` to 1 and
 ``Abort`` to 0, so that interrupts, HALT requests, unit faults, squashes and
-resumes are free and only ABORT requests are tied off. Every other input is
-free in both builds.
+resumes are free and only ABORT requests are tied off.
+``dv/formal/induction_abort.ys`` sets both to 1 and adds ABORT requests with
+the drain and restart that follow them. Every other input is free in all
+three builds.
 
 The target properties alone are not inductive, because an arbitrary state can
 hold a collector entry or a unit job that no record knows about, or a trap
@@ -1570,13 +1572,15 @@ Invariant                        Meaning
 
 A squash kills collector entries, which then leave without being seen, so
 ``InvariantCollector`` checks the program order of two entries only when
-neither is killed. The trap tasks also showed a gap in the traffic. The
-harness dispatched the first instruction after a resume with the resume
-context but otherwise free, so it could resume an instruction past its last
-lane and leave it a group with no lanes. A squash then stopped at that job in
-the unit stand-in and dropped the older jobs behind it (``SquashYoungEnd``).
-The resumed instruction now has a full last group when its resume element
-lies past the last lane, as the instruction that trapped had that lane.
+neither is killed. Writing the trap invariants also showed a gap in the
+traffic. The harness dispatched the first instruction after a resume with the
+resume context but otherwise free, so it could resume an instruction past its
+last lane and leave it a group with no lanes. ``formal-sim`` reaches such
+groups (``InvariantRecordLanes`` failed there before the change). A squash
+stops at a job without lanes in the unit stand-in and drops every job behind
+it, even one older than the trap point, against ``SquashYoungEnd``. The
+resumed instruction now has a full last group when its resume element lies
+past the last lane, as the instruction that trapped had that lane.
 
 The invariants carry the argument for ``ReadAfterWrite``, which has two cases.
 An older instruction that still owes register r group g has either not issued
@@ -1627,101 +1631,101 @@ assumption in the same cycle would let it pass. A task that does not pass
 leaves every other proof of its build resting on an unproved assumption, so
 the properties are proved for every depth only when every task of the build
 passes. Every assertion of a build is the target of one of its tasks, which we
-checked by listing the assertion cells of both builds against the task
+checked by listing the assertion cells of each build against the task
 targets.
 
-The plain tasks run on the build without traps, 47 in all, and the ``trap_``
-tasks of the same names on the build with traps, 48 in all.
-``InvariantNoTrap`` only holds without traps. ``SquashUnlanded`` and
-``SquashYoungEnd`` only run with traps, because nothing is squashed without
-them. ``ElementGroup`` is left out of both, as no other property needs the
-element address. Every task uses ``smtbmc bitwuzla`` with a limit of 1,200 s.
-yices was much slower at this size: ``InvariantRecordFlow`` took 323 s of
-processor time with it and 14 s with bitwuzla, and ``InvariantQueueAfter``
-gave no answer from yices within 300 s and passed with bitwuzla in 33 s.
+The plain tasks run on the build without traps, 47 in all, the ``trap_``
+tasks of the same names on the build with traps, 48 in all, and the
+``abort_`` tasks on the build with ABORT requests, 47 in all.
+``InvariantNoTrap`` only holds without traps, and ``InvariantTrapAbort`` only
+without ABORT requests. ``SquashUnlanded`` and ``SquashYoungEnd`` only run
+with traps, because nothing is squashed without them. ``ElementGroup`` is left
+out of every build, as no other property needs the element address. Every task uses ``smtbmc bitwuzla`` with a limit of 1,200 s.
+yices was much slower at this size. In a first run without traps,
+``InvariantRecordFlow`` took 323 s of processor time with yices and 14 s with
+bitwuzla, and ``InvariantQueueAfter`` gave no answer from yices within 300 s
+and passed with bitwuzla in 33 s.
 
-Every task of both builds passes on this tree, so ``ReadAfterWrite``,
+Every task of the three builds passes on this tree, so ``ReadAfterWrite``,
 ``WriteInOrder``, ``WriteOwnGroup``, ``WriteOnce``, ``WriteBehindHorizon``
 and ``RequestWritten`` hold for every depth at two lanes, four registers, two
-groups and a window of four, both with traps tied off and with interrupts,
-HALT requests and unit faults. The tasks ran two at a time at low priority,
-beside two layout runs, a synthesis and another formal run, and all 95 took
-13 minutes. The table gives each task's wall-clock time and the processor time
-that sby counted for it.
+groups and a window of four: with traps tied off, with interrupts, HALT
+requests and unit faults, and with ABORT requests as well. ``make
+formal-induction FORMAL_JOBS=2`` ran at low priority beside two layout runs, a
+synthesis and another formal run, and printed 142 passes in 1,062 s. The
+table gives each task's wall-clock time and the processor time that sby
+counted for it, as the target prints them.
 
-================================ ======================== ============= ===========
-Property                         Task                     Without traps With traps
-================================ ======================== ============= ===========
-``InvariantTail``                ``tail``                 15 s / 15 s   16 s / 15 s
-``InvariantCommit``              ``commit``               13 s / 13 s   14 s / 14 s
-``InvariantWindow``              ``window``               17 s / 15 s   16 s / 15 s
-``InvariantMirror``              ``mirror``               21 s / 19 s   22 s / 20 s
-``InvariantStopped``             ``stopped``              8 s / 8 s     17 s / 16 s
-``InvariantNoTrap``              ``no_trap``              16 s / 15 s   not a task
-``HorizonMatches``               ``horizon``              11 s / 11 s   9 s / 10 s
-``InvariantRecordTag``           ``record_tag``           15 s / 15 s   15 s / 15 s
-``InvariantRecordInWindow``      ``record_window``        16 s / 17 s   18 s / 17 s
-``InvariantRecordLive``          ``record_live``          16 s / 16 s   13 s / 13 s
-``InvariantRecordGroups``        ``record_groups``        16 s / 16 s   18 s / 17 s
-``InvariantRecordFields``        ``record_fields``        15 s / 15 s   15 s / 15 s
-``InvariantRecordDone``          ``record_done``          15 s / 15 s   16 s / 15 s
-``InvariantRecordFlow``          ``record_flow``          19 s / 19 s   17 s / 16 s
-``InvariantGroupOrder``          ``group_order``          16 s / 17 s   16 s / 15 s
-``InvariantReadyBits``           ``ready_bits``           20 s / 21 s   22 s / 22 s
-``InvariantOneWriter``           ``one_writer``           15 s / 16 s   16 s / 16 s
-``InvariantQueue``               ``queue``                21 s / 21 s   17 s / 17 s
-``InvariantQueueAfter``          ``queue_after``          40 s / 39 s   44 s / 43 s
-``InvariantCollector``           ``collector``            26 s / 28 s   30 s / 31 s
-``InvariantUnit``                ``unit``                 53 s / 52 s   72 s / 70 s
-``InvariantInFlight``            ``in_flight``            20 s / 21 s   54 s / 54 s
-``InvariantDone``                ``done``                 13 s / 15 s   14 s / 15 s
-``InvariantTrapPoint``           ``point``                6 s / 7 s     14 s / 15 s
-``InvariantTrapAbort``           ``abort_state``          15 s / 17 s   14 s / 14 s
-``InvariantTrapQueue``           ``queue_flush``          8 s / 10 s    16 s / 17 s
-``InvariantTrapFault``           ``fault``                7 s / 8 s     16 s / 17 s
-``InvariantTrapWhole``           ``whole``                14 s / 16 s   13 s / 13 s
-``InvariantTrapResume``          ``resume``               14 s / 16 s   15 s / 15 s
-``InvariantTrapMayTrap``         ``may_trap``             14 s / 16 s   12 s / 13 s
-``InvariantTrapRemnant``         ``remnant``              7 s / 9 s     13 s / 15 s
-``InvariantTrapFaultHeld``       ``fault_held``           10 s / 9 s    12 s / 14 s
-``InvariantTrapClearOrder``      ``clear_order``          24 s / 22 s   17 s / 19 s
-``InvariantTrapUnitFault``       ``unit_fault``           8 s / 9 s     14 s / 15 s
-``InvariantLandedBehindHorizon`` ``landed``               17 s / 18 s   16 s / 17 s
-``InvariantRecordLanes``         ``record_lanes``         15 s / 15 s   10 s / 12 s
-``RequestWritten``               ``request``              12 s / 11 s   10 s / 11 s
-``ReadAfterWrite``               ``read_after_write``     13 s / 11 s   8 s / 9 s
-``WriteInOrder``                 ``write_in_order``       14 s / 11 s   7 s / 9 s
-``WriteOwnGroup``                ``write_own_group``      14 s / 12 s   8 s / 9 s
-``WriteOnce``                    ``write_once``           14 s / 11 s   7 s / 8 s
-``WriteBehindHorizon``           ``write_behind_horizon`` 12 s / 10 s   8 s / 9 s
-``IssueOwnGroup``                ``issue_own_group``      9 s / 8 s     8 s / 9 s
-``NoGroupSkipped``               ``no_group_skipped``     9 s / 8 s     7 s / 9 s
-``DispatchTag``                  ``dispatch_tag``         10 s / 9 s    9 s / 10 s
-``DispatchFreeRecord``           ``dispatch_free_record`` 16 s / 15 s   12 s / 13 s
-``NothingLost``                  ``nothing_lost``         9 s / 9 s     8 s / 9 s
-``SquashUnlanded``               ``squash_unlanded``      not a task    13 s / 14 s
-``SquashYoungEnd``               ``squash_young_end``     not a task    9 s / 11 s
-================================ ======================== ============= ===========
+================================ ======================== =========== =========== ============
+Property                         Task                     No traps    Traps       Traps, ABORT
+================================ ======================== =========== =========== ============
+``InvariantTail``                ``tail``                 12 s / 12 s 12 s / 12 s 11 s / 12 s
+``InvariantCommit``              ``commit``               11 s / 11 s 14 s / 14 s 12 s / 12 s
+``InvariantWindow``              ``window``               12 s / 12 s 11 s / 12 s 11 s / 12 s
+``InvariantMirror``              ``mirror``               14 s / 13 s 17 s / 16 s 13 s / 13 s
+``InvariantStopped``             ``stopped``              9 s / 8 s   12 s / 13 s 10 s / 11 s
+``InvariantNoTrap``              ``no_trap``              13 s / 12 s not a task  not a task
+``HorizonMatches``               ``horizon``              10 s / 9 s  10 s / 10 s 7 s / 7 s
+``InvariantRecordTag``           ``record_tag``           13 s / 12 s 12 s / 12 s 11 s / 11 s
+``InvariantRecordInWindow``      ``record_window``        12 s / 12 s 13 s / 14 s 11 s / 11 s
+``InvariantRecordLive``          ``record_live``          10 s / 11 s 12 s / 13 s 12 s / 12 s
+``InvariantRecordGroups``        ``record_groups``        15 s / 14 s 16 s / 16 s 15 s / 14 s
+``InvariantRecordFields``        ``record_fields``        11 s / 12 s 12 s / 12 s 12 s / 12 s
+``InvariantRecordDone``          ``record_done``          12 s / 11 s 12 s / 12 s 11 s / 11 s
+``InvariantRecordFlow``          ``record_flow``          13 s / 13 s 15 s / 15 s 14 s / 14 s
+``InvariantGroupOrder``          ``group_order``          16 s / 15 s 15 s / 15 s 13 s / 13 s
+``InvariantReadyBits``           ``ready_bits``           19 s / 19 s 24 s / 23 s 22 s / 20 s
+``InvariantOneWriter``           ``one_writer``           14 s / 14 s 17 s / 19 s 15 s / 15 s
+``InvariantQueue``               ``queue``                16 s / 15 s 17 s / 17 s 16 s / 17 s
+``InvariantQueueAfter``          ``queue_after``          31 s / 30 s 43 s / 41 s 38 s / 37 s
+``InvariantCollector``           ``collector``            21 s / 21 s 27 s / 27 s 27 s / 27 s
+``InvariantUnit``                ``unit``                 48 s / 45 s 65 s / 64 s 75 s / 73 s
+``InvariantInFlight``            ``in_flight``            18 s / 18 s 49 s / 49 s 56 s / 56 s
+``InvariantDone``                ``done``                 12 s / 13 s 13 s / 14 s 15 s / 16 s
+``InvariantTrapPoint``           ``point``                6 s / 7 s   13 s / 13 s 13 s / 13 s
+``InvariantTrapAbort``           ``no_abort``             11 s / 11 s 11 s / 11 s not a task
+``InvariantTrapQueue``           ``queue_flush``          8 s / 8 s   15 s / 15 s 15 s / 14 s
+``InvariantTrapFault``           ``fault``                8 s / 8 s   15 s / 15 s 13 s / 12 s
+``InvariantTrapWhole``           ``whole``                12 s / 12 s 11 s / 11 s 11 s / 10 s
+``InvariantTrapResume``          ``resume``               12 s / 13 s 14 s / 13 s 12 s / 12 s
+``InvariantTrapMayTrap``         ``may_trap``             13 s / 13 s 12 s / 12 s 11 s / 12 s
+``InvariantTrapRemnant``         ``remnant``              8 s / 8 s   12 s / 13 s 12 s / 12 s
+``InvariantTrapFaultHeld``       ``fault_held``           9 s / 8 s   14 s / 15 s 14 s / 14 s
+``InvariantTrapClearOrder``      ``clear_order``          22 s / 20 s 19 s / 21 s 19 s / 19 s
+``InvariantTrapUnitFault``       ``unit_fault``           7 s / 8 s   13 s / 14 s 15 s / 15 s
+``InvariantLandedBehindHorizon`` ``landed``               19 s / 18 s 14 s / 15 s 14 s / 13 s
+``InvariantRecordLanes``         ``record_lanes``         13 s / 14 s 11 s / 12 s 11 s / 10 s
+``RequestWritten``               ``request``              9 s / 9 s   8 s / 9 s   9 s / 9 s
+``ReadAfterWrite``               ``read_after_write``     11 s / 10 s 9 s / 10 s  9 s / 9 s
+``WriteInOrder``                 ``write_in_order``       11 s / 10 s 9 s / 9 s   8 s / 8 s
+``WriteOwnGroup``                ``write_own_group``      11 s / 10 s 7 s / 7 s   7 s / 7 s
+``WriteOnce``                    ``write_once``           9 s / 8 s   7 s / 7 s   7 s / 7 s
+``WriteBehindHorizon``           ``write_behind_horizon`` 9 s / 9 s   8 s / 8 s   9 s / 8 s
+``IssueOwnGroup``                ``issue_own_group``      9 s / 9 s   7 s / 7 s   7 s / 7 s
+``NoGroupSkipped``               ``no_group_skipped``     11 s / 10 s 6 s / 7 s   7 s / 7 s
+``DispatchTag``                  ``dispatch_tag``         9 s / 9 s   6 s / 7 s   5 s / 6 s
+``DispatchFreeRecord``           ``dispatch_free_record`` 13 s / 13 s 13 s / 14 s 10 s / 11 s
+``NothingLost``                  ``nothing_lost``         9 s / 10 s  7 s / 8 s   6 s / 6 s
+``SquashUnlanded``               ``squash_unlanded``      not a task  10 s / 12 s 9 s / 10 s
+``SquashYoungEnd``               ``squash_young_end``     not a task  8 s / 10 s  6 s / 7 s
+================================ ======================== =========== =========== ============
 
 To see that the assumptions of a task do not rule out every state, we took
 rule 1 out of nvp_issue in a copy of the tree (``blocked`` tied low) and ran
-some of the tasks on it. ``request``, ``trap_request`` and ``group_order``
-then fail their induction step, and ``ready_bits`` still passes. The same
-copy fails ``RequestWritten`` on all five units in ``formal-sim``, beside
+four of the tasks on it. ``request``, ``trap_request``, ``abort_request`` and
+``group_order`` then fail their induction step. An earlier copy with the same
+change failed ``RequestWritten`` on all five units in ``formal-sim``, beside
 ``ReadAfterWrite``, ``InvariantGroupOrder`` and ``InvariantReadyBits``.
 
 The proofs leave these out:
 
-- ABORT requests. Both builds tie them off, and the drain and restart after
-  an abort are covered only by the ``abort`` task of ``make formal`` (bounded)
-  and by ``formal-sim``.
 - Larger sizes. Nothing was proved at a window of 16, with more lanes or
   registers, or with more than two groups. ``formal-sim`` checks every
   invariant in simulation. On this tree its testbench passed at a window of
   16 and at a window of four, with six seeds at each depth.
-- The real functional units, nvp_loop and the fetch path. The first
-  instruction after a resume is free apart from its resume context and the
-  lane rule above.
+- The instruction that is resumed. The first instruction after a resume is
+  free apart from its resume context and the lane rule above, so nothing
+  checks that fetch resumes the instruction that trapped.
 
 Not checked at all: operand and result data, write-after-read order, progress
 (a hang shows only through ``EntryBounded`` and the traffic counts of
