@@ -157,6 +157,12 @@ module nvp_formal_top
     if (resume_next_q) begin
       disp.resume = resume_ctx;
     end
+    // The resumed instruction has the lane it resumes at, as the one that
+    // trapped had. Without this its last group could have no lane at all.
+    if (resume_next_q && int'(resume_ctx.elem[NVP_ELEM_W-1:NVP_LANE_W]) + 1 == int'(disp.groups) &&
+        (disp.last_mask[Lanes-1:0] >> resume_ctx.elem[NVP_LANE_W-1:0]) == '0) begin
+      disp.last_mask = '1;
+    end
   end
 
   assign disp_valid = disp_valid_i;
@@ -1119,7 +1125,8 @@ module nvp_formal_top
                              collect_seal_entry == collect_fill - 1'b1)) &&
           (Traps || collect_killed == '0);
       if ((occupied & ~collect_killed & ~entry_match) != '0) collect_ok = 1'b0;
-      if (occupied_count == 2'd2 && !(group_before(
+      // killed entries leave unseen, so only a pair of live ones is ordered
+      if (occupied_count == 2'd2 && collect_killed == '0 && !(group_before(
               collect_grp[collect_head].tag,
               collect_grp[collect_head].group,
               collect_grp[!collect_head].tag,
@@ -1292,6 +1299,307 @@ module nvp_formal_top
   assert property (@(posedge clk_i) !rst_n || Traps ||
       (trap_state == 2'd0 && !u_trap.u_ctrl.drain_q && u_trap.u_ctrl.fault_q == '0 &&
        !u_trap.u_ctrl.irq_q && !resume_next_q && remnant == '0));
+
+  // Invariants of the trap controller
+  // Once an entry has fixed its trap point, the point is the horizon, or the
+  // tail when every instruction has cleared. The trapping instruction has
+  // cleared every group below the point and none from it on. An interrupt
+  // point sits at the next group to issue, or at the resume element when
+  // the resumed instruction has not issued, and a fault point on its stored
+  // fault. An interrupted VMVS is cut whole, cleared groups included.
+  logic trap_found;
+  logic trap_in_window;
+  nvp_tag_t trap_point;
+  logic [NVP_GROUP_W-1:0] point_group;
+  logic [NVP_LANE_W-1:0] point_lane;
+  logic [SlotW-1:0] point_slot;
+  logic point_ok;
+
+  assign trap_found = trap_state == 2'd1 && u_trap.u_ctrl.found_q;
+  assign trap_in_window = u_trap.u_ctrl.point_in_window_q;
+  assign trap_point = u_trap.u_ctrl.point_tag_q;
+  assign point_group = u_trap.u_ctrl.point_elem_q[NVP_ELEM_W-1:NVP_LANE_W];
+  assign point_lane = u_trap.u_ctrl.point_elem_q[NVP_LANE_W-1:0];
+  assign point_slot = trap_point[SlotW-1:0];
+
+  always_comb begin
+    point_ok = horizon.valid == trap_in_window;
+    if (trap_in_window) begin
+      if (horizon.tag != trap_point || count_t'(point_group) > issue_next[point_slot]) begin
+        point_ok = 1'b0;
+      end
+      if (u_trap.u_ctrl.fault_q[point_slot].valid &&
+          {u_trap.u_ctrl.fault_q[point_slot].group, u_trap.u_ctrl.fault_q[point_slot].lane} !=
+          u_trap.u_ctrl.point_elem_q) begin
+        point_ok = 1'b0;
+      end
+      if (point_lane != '0 && count_t'(point_group) == issue_next[point_slot] &&
+          int'(point_group) < Groups &&
+          (lanes_q[point_slot][GroupW'(point_group)] & ~({Lanes{1'b1}} << point_lane)) != '0) begin
+        point_ok = 1'b0;
+      end
+      for (int g = 0; g < Groups; g++) begin
+        if (g >= int'(point_group) && has_q[point_slot][g] && cleared_q[point_slot][g] &&
+            !u_trap.u_ctrl.whole_q[point_slot]) begin
+          point_ok = 1'b0;
+        end
+        if (g < int'(point_group) && !cleared_q[point_slot][g]) point_ok = 1'b0;
+        if (!u_trap.u_ctrl.fault_q[point_slot].valid && count_t'(g) < issue_next[point_slot] &&
+            !cleared_q[point_slot][g]) begin
+          point_ok = 1'b0;
+        end
+      end
+    end else if (trap_point != trap_tail) begin
+      point_ok = 1'b0;
+    end
+  end
+
+  InvariantTrapPoint :
+  assert property (@(posedge clk_i) !rst_n || !trap_found || point_ok);
+
+  // Without ABORT requests there is no abort state and no drain
+  InvariantTrapAbort :
+  assert property (@(posedge clk_i) !rst_n || (Traps && Abort) ||
+      (trap_state != 2'd3 && !u_trap.u_ctrl.abort_q && !u_trap.u_ctrl.drain_q));
+
+  // Squashed slots wait in the unit queues of nvp_issue only behind the live
+  // ones, and only until the resume or restart flushes them
+  logic trap_flushing;
+
+  assign trap_flushing = trap_state == 2'd2 || trap_state == 2'd3 || u_trap.u_ctrl.drain_q;
+
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_trap_queue
+    logic [SlotW:0] read;
+    logic [SlotW:0] write;
+    logic [Slots-1:0][SlotW-1:0] slots;
+    logic ok;
+
+    assign read = u_issue.g_unit[f].u_queue.read_q;
+    assign write = u_issue.g_unit[f].u_queue.write_q;
+    assign slots = u_issue.g_unit[f].u_queue.slots_q;
+
+    always_comb begin
+      logic dead;
+      dead = 1'b0;
+      ok = 1'b1;
+      for (int i = 0; i < Slots; i++) begin
+        if ((SlotW + 1)'(i) < (SlotW + 1)'(write - read)) begin
+          if (issue_live[slots[SlotW'(read[SlotW-1:0] + SlotW'(i))]]) begin
+            if (dead) ok = 1'b0;
+          end else begin
+            dead = 1'b1;
+            if (!trap_flushing) ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    InvariantTrapQueue :
+    assert property (@(posedge clk_i) !rst_n || ok);
+  end
+
+  // A stored fault sits on a lane of a group that has issued, and neither
+  // that group nor a later one of the instruction has cleared
+  for (genvar j = 0; j < Slots; j++) begin : g_trap_fault
+    logic [NVP_GROUP_W-1:0] group;
+    logic [NVP_LANE_W-1:0] lane;
+    logic ok;
+
+    assign group = u_trap.u_ctrl.fault_q[j].group;
+    assign lane = u_trap.u_ctrl.fault_q[j].lane;
+
+    always_comb begin
+      ok = int'(group) < Groups && int'(lane) < Lanes && live_q[j] &&
+          has_q[j][GroupW'(group)] && issued_q[j][GroupW'(group)] &&
+          lanes_q[j][GroupW'(group)][LaneW'(lane)] && !u_trap.u_ctrl.whole_q[j];
+      for (int g = 0; g < Groups; g++) begin
+        if (g >= int'(group) && has_q[j][g] && cleared_q[j][g]) ok = 1'b0;
+      end
+    end
+
+    InvariantTrapFault :
+    assert property (@(posedge clk_i) !rst_n || !trap_live[j] || !u_trap.u_ctrl.fault_q[j].valid ||
+        ok);
+  end
+
+  // nvp_trap_ctrl knows a VMVS by its own flag
+  logic [Slots-1:0] whole_ok;
+
+  for (genvar j = 0; j < Slots; j++) begin : g_trap_whole
+    assign whole_ok[j] = !issue_live[j] || u_trap.u_ctrl.whole_q[j] ==
+        (issue_payload[j].uop.unit == NVP_UNIT_PERM &&
+         issue_payload[j].uop.func == 5'(NVP_PERM_VMVS));
+  end
+
+  InvariantTrapWhole :
+  assert property (@(posedge clk_i) !rst_n || &whole_ok);
+
+  // Element numbers of the trap point, the trap record and the resumed
+  // instruction name a lane the build has. Until the resumed instruction has
+  // issued a group, it waits at the resume element, and it stays in the
+  // window until it commits.
+  logic [SlotW-1:0] resumed_slot;
+  logic [NVP_ELEM_W-1:0] resumed_elem;
+
+  assign resumed_slot = u_trap.u_ctrl.res_tag_q[SlotW-1:0];
+  assign resumed_elem = u_trap.u_ctrl.res_elem_q;
+
+  InvariantTrapResume :
+  assert property (@(posedge clk_i) !rst_n ||
+      (int'(u_trap.u_ctrl.point_elem_q[NVP_LANE_W-1:0]) < Lanes &&
+       int'(u_trap.u_ctrl.rec_elem_q[NVP_LANE_W-1:0]) < Lanes &&
+       int'(resumed_elem[NVP_LANE_W-1:0]) < Lanes &&
+       (!u_trap.u_ctrl.res_live_q || u_trap.u_ctrl.res_disp_q ||
+        resumed_elem == u_trap.u_ctrl.rec_elem_q) &&
+       (!u_trap.u_ctrl.res_live_q || !u_trap.u_ctrl.res_disp_q ||
+        (nvp_tag_t'(u_trap.u_ctrl.res_tag_q - trap_head) < nvp_tag_t'(trap_tail - trap_head) &&
+         u_trap.u_ctrl.res_tag_q == rec_tag[resumed_slot] &&
+         (issue_started[resumed_slot] ?
+              count_t'(resumed_elem[NVP_ELEM_W-1:NVP_LANE_W]) < issue_next[resumed_slot] :
+              (issue_next[resumed_slot] == count_t'(resumed_elem[NVP_ELEM_W-1:NVP_LANE_W]) &&
+               u_issue.start_lane_q[resumed_slot] == resumed_elem[NVP_LANE_W-1:0]))))));
+
+  // An uncommitted instruction that can trap is known as such to nvp_issue,
+  // which stops its requests during an entry
+  logic [Slots-1:0] may_trap_ok;
+
+  for (genvar j = 0; j < Slots; j++) begin : g_trap_may_trap
+    assign may_trap_ok[j] = !trap_live[j] ||
+        u_issue.may_trap_q[j] == entry_may_trap(issue_payload[j]);
+  end
+
+  InvariantTrapMayTrap :
+  assert property (@(posedge clk_i) !rst_n || &may_trap_ok);
+
+  // Only an instruction that can trap is cut by a squash, and it keeps its
+  // record after the squash only until its kept groups have landed, which
+  // the resume waits for
+  InvariantTrapRemnant :
+  assert property (@(posedge clk_i) !rst_n ||
+      ((remnant & ~trap_q) == '0 && (remnant == '0 || trap_flushing)));
+
+  // A stored fault is held by the unit that reported it, on a job that
+  // stays in the unit until the squash
+  logic [NVP_FUS-1:0] unit_fault_held;
+  nvp_tag_t [NVP_FUS-1:0] unit_fault_tag;
+  logic [NVP_FUS-1:0][Depth-1:0] job_faulted;
+  nvp_tag_t [NVP_FUS-1:0][Depth-1:0] job_tag;
+  logic [NVP_FUS-1:0][Depth-1:0][NVP_GROUP_W-1:0] job_group;
+
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_trap_unit
+    assign unit_fault_held[f] = g_unit[f].u_unit.fault_held_q;
+    assign unit_fault_tag[f] = g_unit[f].u_unit.fault_tag_q;
+    for (genvar e = 0; e < Depth; e++) begin : g_job
+      assign job_faulted[f][e] = e < int'(g_unit[f].u_unit.count_q) &&
+          g_unit[f].u_unit.job_q[e].fault && !g_unit[f].u_unit.job_q[e].checked;
+      assign job_tag[f][e] = g_unit[f].u_unit.job_q[e].tag;
+      assign job_group[f][e] = g_unit[f].u_unit.job_q[e].group;
+    end
+  end
+
+  logic [Slots-1:0] fault_held;
+
+  always_comb begin
+    for (int j = 0; j < Slots; j++) begin
+      fault_held[j] = 1'b0;
+      for (int f = 0; f < NVP_FUS; f++) begin
+        if (unit_port(issue_payload[j]) == f && unit_fault_held[f] &&
+            unit_fault_tag[f] == rec_tag[j]) begin
+          for (int e = 0; e < Depth; e++) begin
+            if (job_faulted[f][e] && job_tag[f][e] == rec_tag[j] &&
+                job_group[f][e] == u_trap.u_ctrl.fault_q[j].group) begin
+              fault_held[j] = 1'b1;
+            end
+          end
+        end
+      end
+      if (!trap_live[j] || !u_trap.u_ctrl.fault_q[j].valid) fault_held[j] = 1'b1;
+    end
+  end
+
+  InvariantTrapFaultHeld :
+  assert property (@(posedge clk_i) !rst_n || &fault_held);
+
+  // An instruction that can trap clears its groups in order
+  logic [Slots-1:0] clear_order_ok;
+
+  always_comb begin
+    for (int j = 0; j < Slots; j++) begin
+      clear_order_ok[j] = 1'b1;
+      for (int g = 0; g < Groups; g++) begin
+        for (int h = g + 1; h < Groups; h++) begin
+          if (live_q[j] && trap_q[j] && has_q[j][g] && has_q[j][h] && !cleared_q[j][g] &&
+              cleared_q[j][h]) begin
+            clear_order_ok[j] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  InvariantTrapClearOrder :
+  assert property (@(posedge clk_i) !rst_n || &clear_order_ok);
+
+  // A unit holds a fault for the job that reported it, no job ahead of that
+  // one still waits to clear, and nvp_trap_ctrl has stored the fault
+  for (genvar f = 0; f < NVP_FUS; f++) begin : g_trap_unit_fault
+    logic ok;
+
+    always_comb begin
+      logic waiting;
+      logic found;
+      waiting = 1'b0;
+      found = 1'b0;
+      ok = 1'b1;
+      for (int e = 0; e < Depth; e++) begin
+        if (e < int'(g_unit[f].u_unit.count_q)) begin
+          if (g_unit[f].u_unit.job_q[e].fault) begin
+            found = 1'b1;
+            if (!unit_fault_held[f] || unit_fault_tag[f] != job_tag[f][e] || waiting ||
+                !g_unit[f].u_unit.job_q[e].check || g_unit[f].u_unit.job_q[e].checked ||
+                !u_trap.u_ctrl.fault_q[job_tag[f][e][SlotW-1:0]].valid ||
+                u_trap.u_ctrl.fault_q[job_tag[f][e][SlotW-1:0]].group != job_group[f][e]) begin
+              ok = 1'b0;
+            end
+          end
+          if (g_unit[f].u_unit.job_q[e].check && !g_unit[f].u_unit.job_q[e].checked) begin
+            waiting = 1'b1;
+          end
+        end
+      end
+      if (unit_fault_held[f] && !found) ok = 1'b0;
+    end
+
+    InvariantTrapUnitFault :
+    assert property (@(posedge clk_i) !rst_n || ok);
+  end
+
+  // Nothing younger than the horizon has been written or has landed, so a
+  // squash at the horizon finds nothing to take back
+  logic [Slots-1:0] landed_ok;
+
+  for (genvar j = 0; j < Slots; j++) begin : g_landed_check
+    assign landed_ok[j] = !live_q[j] || !horizon.valid || !nvp_older(horizon.tag, rec_tag[j]) ||
+        (landed_q[j] == '0 && written_q[j] == '0);
+  end
+
+  InvariantLandedBehindHorizon :
+  assert property (@(posedge clk_i) !rst_n || &landed_ok);
+
+  // Every group a record has keeps at least one lane
+  logic [Slots-1:0] lanes_ok;
+
+  always_comb begin
+    for (int j = 0; j < Slots; j++) begin
+      lanes_ok[j] = 1'b1;
+      for (int g = 0; g < Groups; g++) begin
+        if (live_q[j] && has_q[j][g] && lanes_q[j][g] == '0) lanes_ok[j] = 1'b0;
+      end
+    end
+  end
+
+  InvariantRecordLanes :
+  assert property (@(posedge clk_i) !rst_n || &lanes_ok);
 
   // Reach
   // Corners that a bounded proof has to be deep enough to reach. A tag wrap is
