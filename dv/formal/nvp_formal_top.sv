@@ -1321,4 +1321,35 @@ module nvp_formal_top
   CoverResumeDispatch :
   cover property (@(posedge clk_i) rst_n && disp_fire && resume_next_q);
 
+  // Collisions
+  // Two units want one bank in the same cycle, and a read takes a group that
+  // an older instruction has written while it still owes its other group.
+  logic [NVP_BANKS-1:0] bank_shared;
+  logic [NVP_BANKS-1:0] chained;
+
+  for (genvar b = 0; b < NVP_BANKS; b++) begin : g_collide
+    assign bank_shared[b] = read_en[b] && $countones(u_vrf.u_read.candidate[b]) > 1;
+
+    always_comb begin
+      chained[b] = 1'b0;
+      for (int f = 0; f < NVP_FUS; f++) begin
+        for (int j = 0; j < Slots; j++) begin
+          for (int d = 0; d < 2; d++) begin
+            if (read_win[b][f] && live_q[j] && nvp_older(rec_tag[j], rdreq[f].grp.tag) &&
+                dest_q[j][d] && vd_q[j] + reg_t'(d) == g_read[b].read_reg &&
+                written_q[j][d][g_read[b].read_group[GroupW-1:0]] &&
+                (has_q[j] & ~written_q[j][d]) != '0) begin
+              chained[b] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  CoverBankShared :
+  cover property (@(posedge clk_i) rst_n && bank_shared != '0);
+  CoverChain :
+  cover property (@(posedge clk_i) rst_n && chained != '0);
+
 endmodule
