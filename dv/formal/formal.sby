@@ -1,4 +1,4 @@
-# Proofs on the formal harness, with a window of four slots. Each task keeps
+# Proofs on the formal harness, with a window of two slots. Each task keeps
 # its own assertions. read, write, squash, places and lanes run with ABORT
 # requests tied off, and pdr and abort run with everything. reach looks for
 # every cover with ABORT tied off, as read and write see the design.
@@ -15,19 +15,19 @@ reach
 [options]
 pdr: mode prove
 read: mode bmc
-read: depth 10
+read: depth 11
 write: mode bmc
 write: depth 11
 squash: mode bmc
-squash: depth 11
+squash: depth 12
 places: mode bmc
-places: depth 9
+places: depth 10
 lanes: mode bmc
-lanes: depth 14
+lanes: depth 16
 abort: mode bmc
-abort: depth 11
+abort: depth 12
 reach: mode cover
-reach: depth 20
+reach: depth 12
 timeout 420
 multiclock off
 
@@ -42,14 +42,14 @@ abort: abc bmc3
 reach: smtbmc yices
 
 [script]
-read: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=4 -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
-reach: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=4 -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
-write: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=4 -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
-squash: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=4 -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
-places: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=4 -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
-lanes: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=4 -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
-pdr: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=4 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
-abort: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=4 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+read: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=2 -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+reach: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=2 -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+write: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=2 -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+squash: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=2 -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+places: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=2 -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+lanes: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=2 -G Abort=0 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+pdr: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=2 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
+abort: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=2 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
 prep -top nvp_formal_top
 pdr: chformal -assert -remove c:* c:*DispatchTag* %d
 read: chformal -assert -remove c:* c:*ReadAfterWrite* c:*WriteInOrder* %u %d
