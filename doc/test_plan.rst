@@ -1317,9 +1317,20 @@ as in nvp_top, in the harness ``dv/formal/nvp_formal_top.sv`` at two lanes and
 four registers. nvp_issue and nvp_trap are built with two groups per register,
 the smallest size at which a chain crosses from one group to the next.
 nvp_vrf only accepts eight groups, so it is built with eight and sees groups 0
-and 1. The window has four slots instead of 16 (``NVP_WINDOW_DEPTH`` set to 4
-when the RTL is read), so tags are four bits wide and wrap after 16
+and 1. The window has two slots instead of 16 (``NVP_WINDOW_DEPTH`` set to 2
+when the RTL is read), so tags are three bits wide and wrap after eight
 dispatches. The shipped build, which does not set the define, keeps 16 slots.
+Two slots are the fewest at which instructions still meet. Both slots can
+hold instructions in flight at once, on different units, so two units can ask
+for the same bank in the same cycle, and the younger instruction can read a
+register group that the older one writes. With two groups to a register the
+older instruction can have written group 0 and still owe group 1 when the
+younger one reads group 0, which is a chain across groups. A squash needs
+only the trapping instruction in the window, and the resume after it needs
+one more dispatch. The reach task below finds each of these within ten
+steps.
+With one slot no instruction would ever wait on another.
+
 The banks of nvp_vrf are the simulation model of nvp_ram_2p. The harness writes
 zeros and never looks at operand data, so Yosys drops the bank contents. The
 design's own assertions use implication, which the Yosys front end does not
@@ -1411,7 +1422,7 @@ for every depth runs apart from them (``make formal-induction``, section
 "Induction" below). A depth of N covers the reset cycle, step 0, and the N-1
 cycles after it.
 
-Four cover statements in the harness mark the corners of the window that a
+Six cover statements in the harness mark the corners of the window that a
 bounded proof has to reach. The ``reach`` task looks for them in sby's cover
 mode with ABORT requests tied off, as read and write see the design, and it
 passes only when every cover is reached. Each cover is first reached at the
@@ -1421,57 +1432,69 @@ step below, so a proof sees it from a depth of one more than that step.
 Cover                   Reached when                                     Step
 ======================= ================================================ ====
 ``CoverSquash``         nvp_trap squashes                                4
-``CoverFullWindow``     nvp_issue holds four instructions                6
+``CoverFullWindow``     nvp_issue holds two instructions                 4
+``CoverBankShared``     two units ask for the same bank in one cycle     4
+``CoverChain``          a bank read takes a register group that an       7
+                        older instruction has written while it still
+                        owes its other group
 ``CoverResumeDispatch`` the first dispatch after a resume fires          7
-``CoverTagWrap``        a dispatch takes tag 0 right after tag 15        18
+``CoverTagWrap``        a dispatch takes tag 0 right after tag 7         10
 ======================= ================================================ ====
 
 The dispatch after a squash also takes a lower tag than the one before it, so
 ``CoverTagWrap`` only counts a dispatch whose tag follows the previous one.
 
 The table gives each task as ``make formal`` ran it on this tree, with other
-jobs keeping the load average near 13 on eight cores. The times are
-wall-clock times from that run, which took 417 s in all, ``formal-sim``
+jobs keeping the load average near 14 on eight cores. The times are
+wall-clock times from that run, which took 241 s in all, ``formal-sim``
 included.
 
 ======== ================================== =============== =========== =======
 Task     Properties                         Mode, depth     Result      Time
 ======== ================================== =============== =========== =======
-pdr      DispatchTag                        abc pdr         proved      34 s
-read     ReadAfterWrite, WriteInOrder       abc bmc3, 10    no failure  319 s
-write    WriteOwnGroup, WriteOnce,          abc bmc3, 11    no failure  164 s
+pdr      DispatchTag                        abc pdr         proved      17 s
+read     ReadAfterWrite, WriteInOrder       abc bmc3, 11    no failure  178 s
+write    WriteOwnGroup, WriteOnce,          abc bmc3, 11    no failure  75 s
          WriteBehindHorizon
-squash   HorizonMatches, SquashUnlanded,    abc bmc3, 11    no failure  229 s
+squash   HorizonMatches, SquashUnlanded,    abc bmc3, 12    no failure  160 s
          SquashYoungEnd, NothingLost,
          IssueOwnGroup, DispatchTag,
          DispatchFreeRecord and the five
          window invariants
-places   the invariants of the induction    abc bmc3, 9     no failure  211 s
+places   the invariants of the induction    abc bmc3, 10    no failure  110 s
          below, with traps
-lanes    ElementGroup, NoGroupSkipped       abc bmc3, 14    no failure  205 s
-abort    IssueOwnGroup, DispatchFreeRecord  abc bmc3, 11    no failure  139 s
+lanes    ElementGroup, NoGroupSkipped       abc bmc3, 16    no failure  141 s
+abort    IssueOwnGroup, DispatchFreeRecord  abc bmc3, 12    no failure  71 s
          with ABORT requests
-reach    the four covers                    smtbmc yices,   all reached 41 s
-                                            cover, 20
+reach    the six covers                     smtbmc yices,   all reached 21 s
+                                            cover, 12
 ======== ================================== =============== =========== =======
 
-Every bounded task is deep enough for a squash, a full window and the first
-dispatch after a resume, but none reaches a tag wrap, which needs depth 19.
-So the read and write properties are checked across a wrap only by
-``formal-sim``. Every task removes ``RequestWritten``, which only
-``formal-sim`` and the induction check.
+Every bounded task is deep enough for a squash, a full window, two units on
+one bank, a chain and the first dispatch after a resume. Every task but places
+also reaches a tag wrap, which needs depth 11. Every task removes
+``RequestWritten``, which only ``formal-sim`` and the induction check.
 
 The tasks read, write, squash, places and lanes tie ABORT requests off, so
-that they look at the paths without the drain that follows an abort. The write
-properties used to share one task with the squash and window properties, and
-that task came close to its limit on a loaded machine, so they now run apart.
-Deeper bounds do not fit, because each frame of abc bmc3 takes the solver four
-to nine times as long as the frame before. Run at a larger depth with the same
-limit, read did not finish its eleventh frame, write, squash and abort did not
-finish their twelfth, and places did not finish its tenth. We also tried other
-engines on the read properties at this size. ABC's ``pdr``, run by hand on the
-model of the read task, was still in frame 6 after 155 s. smtbmc with yices,
-given every property at once, took almost 7 minutes for step 6 alone. ABC's
+that they look at the paths without the drain that follows an abort. Deeper
+bounds do not fit, because each frame of abc bmc3 takes the solver about three
+to six times as long as the frame before. Run at depth 16, two tasks at a
+time, read finished frame 10 (depth 11) after 119 s of solver time, write
+frame 11 after 205 s, squash frame 11 after 125 s, places frame 10 after
+215 s, abort frame 12 after 195 s and lanes frame 15 after 101 s. In
+``make formal``, with four tasks at once, each task took 1.1 to 1.4 times as
+long as the same frames alone, counting about 17 s for sby to build the
+model. One more frame for write,
+places or abort would bring that task to about 300 s, which leaves too little
+margin under the limit on a busy machine, so they stop one frame short.
+ABC's ``pdr`` on the read and on the write properties at two slots, run by
+hand with a limit of 300 s, was still in frame 7 when the limit ran out.
+
+At four slots, tags wrap only at step 18, and read and write reached depth 10
+and 11 within the limit, so no proof saw a wrap. We also tried other engines
+on the read properties at four slots. ABC's ``pdr``, run by hand on the model
+of the read task, was still in frame 6 after 155 s. smtbmc with yices, given
+every property at once, took almost 7 minutes for step 6 alone. ABC's
 ``&scorr`` ahead of ``bmc3`` halved the time of read at depth 10 (75 s
 against 152 s), which is worth one more frame at most.
 
@@ -1482,10 +1505,11 @@ all of them. During a trap entry every unit moves at once, because
 ``EntryBounded`` in nvp_trap_ctrl relies on units that clear promptly. The run
 also fails when dispatches, reads, writes, done reports, faults, squashes,
 resumes or restarts after an abort are too few (fewer than 1000 of the first
-four, fewer than 10 of the others). Verilator counts the four covers in
+four, fewer than 10 of the others). Verilator counts the six covers in
 ``build/formal/sim/coverage.dat`` but does not fail on one that was missed.
-The run on this tree hit each of them (a full window 90,656 times, a tag wrap
-3,046 times, a squash 2,206 times and a dispatch after a resume 1,994 times).
+The run on this tree hit each of them (a full window 122,898 times, a tag wrap
+4,112 times, a squash 2,404 times, a dispatch after a resume 2,143 times, two
+units on one bank 557 times and a chain 1,777 times).
 
 The harness found three design faults, which are fixed on this tree:
 
@@ -1670,7 +1694,7 @@ the tasks that carry the argument for the read order (``RequestWritten``,
 ``InvariantReadyBits``, ``InvariantOneWriter``, ``InvariantGroupOrder``,
 ``InvariantRecordGroups``) has an answer, and 21 tasks were not run. So
 ``ReadAfterWrite``, ``WriteInOrder`` and the write properties are still proved
-only to the depths of ``make formal`` (10 and 11).
+only to the depth of ``make formal`` (11, at two slots).
 
 An earlier form of the same split, with every property checked one cycle late
 at sby's depth 2 and no layers, gave no answer on ``InvariantMirror`` in 15

@@ -206,7 +206,7 @@ earlier trees, and their rows are under "Measured results".
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,506 elements, no mismatch | bit-exact | `make test` (unit-fma) |
 | Unit, top-level, model and accuracy tests | 152 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
-| Formal checks of the two-lane harness (issue, register file and trap) | tag order proved for every depth by abc pdr; read order at depth 8, writes, squash and abort at depth 10, element and group order at 8, the invariants that tie units and collectors to the records at 6; the same properties and `RequestWritten` in 200,000 random cycles in Verilator | the first two invariants of the requirements proved for every depth (missed, see the known issues) | `make formal` |
+| Formal checks of the two-lane harness (issue, register file and trap) | tag order proved for every depth by abc pdr; at a window of two slots, read order and writes at depth 11 (through the tag wrap at step 10), squash and abort at 12, element and group order at 16, the invariants that tie units and collectors to the records at 10; the same properties and `RequestWritten` in 200,000 random cycles in Verilator | the first two invariants of the requirements proved for every depth (missed, see the known issues) | `make formal` |
 | Induction of the read and write properties with traps tied off, one task per property | 9 of 34 tasks proved (`InvariantTail`, `InvariantCommit`, `InvariantWindow`, `InvariantStopped`, `InvariantNoTrap`, `WriteOwnGroup`, `WriteOnce`, `WriteBehindHorizon`, `DispatchTag`), `RequestWritten` and `WriteInOrder` without an answer after 21 and 60 minutes, 23 tasks stopped early or not run | all 34 tasks proved, which proves the first two invariants for every depth (missed, see the known issues) | `make formal-induction` |
 | Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on the tree before the four-slot rotator and the nvp_tcm slot plan change | 923,172 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 214,107 (250,000), nvp_mac 150,900 (160,000), nvp_fma 139,083 (150,000), nvp_lsu 116,664 (120,000), nvp_perm 70,580 (90,000), nvp_vrf 66,803 and 32 macros (70,000), nvp_issue 51,752 (70,000), nvp_tcm 45,618 and 32 macros, nvp_loop 34,887 and 3 macros, nvp_cmdq 17,953, nvp_trap 10,991 and nvp_count 3,771 (113,220 together, 120,000), 63 in the top level and reset synchronizer | every unit within its budget | `make synth` |
 | Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on the tree before the four-slot rotator and the nvp_tcm slot plan change | +1.52 ns, from the element record (`elem_o`) of a rotator's first iteration stage through the five slots of the second, after gain buffering and with no wires | 0 ns or more | `make synth` |
@@ -375,8 +375,8 @@ built yet, or a weakness that is known.
   older stores to land. A squashed slot revived by a new instruction after an
   ABORT (fixed) is shown only by `make formal`.
 - The first two invariants of the requirements are not yet proved for every
-  depth. `make formal` is bounded (read and lanes at depth 8, write, squash
-  and abort at 10, the invariant task at 6), except the tag order, which abc
+  depth. `make formal` is bounded (read and write at depth 11, squash and
+  abort at 12, lanes at 16, the invariant task at 10), except the tag order, which abc
   pdr proves for every depth. abc pdr did not close on the read properties
   in 706 s of solver time, and one k-induction over all properties gave no
   answer. `make formal-induction` splits that induction without traps into
