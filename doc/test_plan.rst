@@ -1416,8 +1416,10 @@ Property                Meaning
 ======================= ========================================================
 
 ``dv/formal/formal.sby`` holds eight SymbiYosys tasks, each with its own
-properties and a limit of 420 s. ``make formal`` runs them four at a time, and
-then ``formal-sim``. The induction that aims at the read and write properties
+properties and a limit of 900 s. ``make formal`` runs them four at a time, and
+then ``formal-sim``. On a machine busy with two layouts the read task had not
+finished its eleventh frame after 400 s, against 178 s in a quieter run, so
+the limit leaves room for a loaded CI machine. The induction that aims at the read and write properties
 for every depth runs apart from them (``make formal-induction``, section
 "Induction" below). A depth of N covers the reset cycle, step 0, and the N-1
 cycles after it.

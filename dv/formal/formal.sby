@@ -28,7 +28,7 @@ abort: mode bmc
 abort: depth 12
 reach: mode cover
 reach: depth 12
-timeout 420
+timeout 900
 multiclock off
 
 [engines]
