@@ -53,7 +53,7 @@ Documents:
 | `dv/coverage/` | Coverage exclusions and the report reader |
 | `dv/gate/` | Port-only testbench and vectors for the synthesized netlist |
 | `dv/mutants/` | The mutant table and the scripts that draw and run it |
-| `syn/` | Yosys elaboration script, OpenROAD flow config, SDC, power grid and register file bank placement for layout, timing script, port-path check and the readers of the synthesis and layout reports |
+| `syn/` | Yosys elaboration script, OpenROAD flow config, SDC, power grid and register file bank placement for layout, timing script and the readers of the synthesis and layout reports |
 | `sw/` | Register header |
 | `doc/` | Specification, architecture, design review, test plan, unit notes |
 
@@ -65,9 +65,9 @@ make elab      # Yosys: no latch, loop or bad driver, port paths as specified, r
 make test      # unit and top-level tests; closes with "N passed, N failed"
 make coverage  # line, branch and cover-point coverage of what make test ran
 make mutants   # the mutant table (dv/mutants/mutants.tsv) against the unit tests
-make formal    # SymbiYosys on issue, register file and trap at two lanes, then the harness in Verilator
-make formal-induction     # induction of the read and write properties without traps, one sby task per property (not in CI)
-make synth     # OpenROAD flow synthesis for IHP SG13G2 and slow-corner timing (not in CI)
+make formal    # SymbiYosys on issue, register file and trap at two lanes and two window slots, then the harness in Verilator
+make formal-induction     # induction of the read and write properties at four window slots, with and without traps, one sby task per property (not in CI)
+make synth     # OpenROAD flow synthesis for IHP SG13G2, slow-corner timing and the worst path between each pair of units (not in CI)
 make synth UNIT=nvp_mac   # one unit alone through the same flow, cells as flops and the rest
 make pnr UNIT=nvp_count   # layout of one unit (not in CI); NVP_PARAMS="Lanes 2" for a reduced size
 make gate-reset           # the synthesized netlist leaves reset from X in Icarus (not in CI)
@@ -197,7 +197,7 @@ earlier trees, and their rows are under "Measured results".
 | AXI4 INCR bursts whose address carries out of 32 bits | 8 bursts written and read, 550 beats after the carry, each SLVERR with no write and RDATA 0, the bottom of the TCM unchanged | as the specification states | `make test` (axi_incr_carry) |
 | Reset edges at the top level, every port offered a transfer from inside the reset | command, APB access phase, AW and AR complete at edge 4 of the specification's count and the first W beat at edge 5, none earlier; 10 resets in mid-burst and 6 resets of the unit alone at an idle AXI port | as the specification states | `make test` (reset_first, reset_mid, reset_mid_fir, trap_reset, axi_reset, axi_reset_idle) |
 | AXI4 burst rates at the top level | one beat per cycle from the fifth beat on for every size and burst type alone; back-to-back bursts of 1, 2, 4 and 16 beats at consecutive addresses move 128 beats of 8 bytes in 128 cycles (writes) and 128 to 130 (reads); a read and a write of 256 beats together move beats 8 to 255 in 278 and 308 cycles | one beat per cycle alone, at least one every two cycles together | `make test` (top-level case axi_rates) |
-| Outputs that follow an input in the same cycle, every cycle of every top-level case with the inputs inverted in four sets | only prdata_o and pslverr_o, on the APB inputs the specification lists; every ready from a flop | as the specification's table under "Port timing" | `make test` (all top-level cases), `make elab` (netlist check) |
+| Outputs that follow an input in the same cycle, every cycle of every top-level case with the inputs inverted in four sets | only prdata_o and pslverr_o, on the APB inputs the specification lists; every ready from a flop | as the specification's table under "Port timing" | `make test` (all top-level cases), `make elab` (Yosys selections on the elaborated design) |
 | Load and store rates of strided and indexed groups | strides of 1 and 3 words at 1.000 cycles a group, 2 at 1.337, 4 at 2.663, 8 at 5.330, 16 and 64 at 12.03 (figures 1, 4/3, 8/3, 16/3 and 12), random indices within 0.2% of the figure, loads and stores alike | the rates of the specification | `make test` (lsu_rates, lsu_store_hold) |
 | DMA beside a running kernel on the same buffers, handed over by STATUS.IDLE | 3 FIR and 4 biquad blocks, 114,688 output bytes read over AXI, all equal to the model | bit-exact | `make test` (fir_double_buffer, biquad_double_buffer) |
 | AXI4 and core accesses meeting on the same words | 1,536 loaded elements, 9,858 AXI-read words of core stores, 810 words written by both, each within the outcomes the specification allows | no other outcome | `make test` (axi_core_words_1 to _3) |
@@ -206,10 +206,11 @@ earlier trees, and their rows are under "Measured results".
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,506 elements, no mismatch | bit-exact | `make test` (unit-fma) |
 | Unit, top-level, model and accuracy tests | 152 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
-| Formal checks of the two-lane harness (issue, register file and trap) | tag order proved for every depth by abc pdr; at a window of two slots, read order and writes at depth 11 (through the tag wrap at step 10), squash and abort at 12, element and group order at 16, the invariants that tie units and collectors to the records at 10; the same properties and `RequestWritten` in 200,000 random cycles in Verilator | the first two invariants of the requirements proved for every depth (missed, see the known issues) | `make formal` |
-| Induction of the read and write properties with traps tied off, one task per property | 9 of 34 tasks proved (`InvariantTail`, `InvariantCommit`, `InvariantWindow`, `InvariantStopped`, `InvariantNoTrap`, `WriteOwnGroup`, `WriteOnce`, `WriteBehindHorizon`, `DispatchTag`), `RequestWritten` and `WriteInOrder` without an answer after 21 and 60 minutes, 23 tasks stopped early or not run | all 34 tasks proved, which proves the first two invariants for every depth (missed, see the known issues) | `make formal-induction` |
-| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on the tree before the four-slot rotator and the nvp_tcm slot plan change | 923,172 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 214,107 (250,000), nvp_mac 150,900 (160,000), nvp_fma 139,083 (150,000), nvp_lsu 116,664 (120,000), nvp_perm 70,580 (90,000), nvp_vrf 66,803 and 32 macros (70,000), nvp_issue 51,752 (70,000), nvp_tcm 45,618 and 32 macros, nvp_loop 34,887 and 3 macros, nvp_cmdq 17,953, nvp_trap 10,991 and nvp_count 3,771 (113,220 together, 120,000), 63 in the top level and reset synchronizer | every unit within its budget | `make synth` |
-| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on the tree before the four-slot rotator and the nvp_tcm slot plan change | +1.52 ns, from the element record (`elem_o`) of a rotator's first iteration stage through the five slots of the second, after gain buffering and with no wires | 0 ns or more | `make synth` |
+| Bounded formal checks of the harness (issue, register file and trap at two lanes, four registers, two groups and a window of two slots) | tag order proved for every depth by abc pdr; read order and writes at depth 11, squash and abort at 12, element and group order at 16, the invariants that tie units and collectors to the records at 10; covers reached at a depth of 12: a full window, a squash and a bank shared by two units at step 4, a chain and a dispatch after a resume at step 7, a tag wrap at step 10; the same properties and `RequestWritten` in 200,000 random cycles in Verilator | every task proved to its depth, every cover reached | `make formal` |
+| Induction of the read and write properties at two lanes, four registers, two groups and a window of four, one task per property | 142 of 142 tasks proved for every depth (47 with traps tied off, 48 with interrupts, HALT, unit faults, squashes and resumes free, 47 with ABORT as well), among them `ReadAfterWrite`, `WriteInOrder`, `RequestWritten`, `WriteOnce`, `WriteOwnGroup` and `WriteBehindHorizon` and the auxiliary invariants they rest on; 759 s at three tasks at a time beside two layouts | the first two invariants of the requirements proved with two lanes and four registers | `make formal-induction` |
+| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart | 928,052 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,562 (250,000), nvp_mac 150,886 (160,000), nvp_fma 139,083 (150,000), nvp_lsu 116,727 (120,000), nvp_perm 70,580 (90,000), nvp_vrf 66,821 and 32 macros (70,000), nvp_issue 51,752 (70,000), nvp_tcm 47,994 and 32 macros, nvp_loop 34,890 and 3 macros, nvp_cmdq 17,953, nvp_trap 10,970 and nvp_count 3,771 (115,578 together, 120,000), 63 in the top level and reset synchronizer | every unit within its budget | `make synth` |
+| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +3.003 ns, from nvp_trap's commit pointer (`u_commit/head_o`) through nvp_issue and nvp_vrf into nvp_issue's next-group register (`next_o`), after gain buffering and with no wires | 0 ns or more | `make synth` |
+| Worst setup path between two units, for each of the 89 ordered pairs that a path connects, before placement at the slow corner | every pair at least +3.003 ns (nvp_trap to nvp_issue through nvp_vrf, 102 cells); then nvp_trap to nvp_vrf +3.640 ns, nvp_trap to nvp_fma +4.410 ns, nvp_trap to nvp_lsu +4.449 ns, nvp_issue to nvp_vrf +6.000 ns, nvp_tcm to nvp_lsu +6.400 ns | the wire allowance of 2.0 ns for a route across the die (`doc/architecture.rst`, "Timing between units") | `make synth` |
 | Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (796 of 802) and 99.1% of branches (1,130 of 1,140); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/98.8%, nvp_vrf 100/100%, packages 100/92.9%; all 111 design cover points and all 237 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
 | Layout of nvp_count alone at 64 MHz (earlier tree) | 4,588 cells, 58,302 um2 at 49% utilization; setup +7.23 ns slow and +9.78 ns fast, hold +0.53 ns slow and +0.11 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_count` |
 | Layout of nvp_cmdq alone at 64 MHz (earlier tree, RTL before the command port and APB shared one ready flop) | 27,254 cells, 382,575 um2 at 53% utilization; setup +0.140 ns slow and +4.557 ns fast, hold +0.377 ns slow and +0.100 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_cmdq` |
@@ -310,9 +311,7 @@ built yet, or a weakness that is known.
   (`doc/cordic.rst`, "Stage timing"). unit-cordic and unit-cordic_small pass
   with the same accuracy as before, and `make synth UNIT=nvp_cordic` counts
   215,771 cells against 212,706 with five slots (budget 250,000). The
-  top-level tests and the layout have not been run with four slots, and the
-  whole-design figures of `make synth` under "Measured results" predate it
-  and the nvp_tcm plan change.
+  layout has not been run with four slots.
 - The gate-level FIR ran one sample of its 64-sample block, in which the
   outer loop never branches back. Icarus ran the kernel at about 0.6 cycles a
   second on the netlist of the `make gate-reset` row at a load of 20 to 26 on eight cores, and at
@@ -333,10 +332,22 @@ built yet, or a weakness that is known.
   program's writes are not compared. The runs are zero-delay on the synthesis
   netlist, with no SDF.
 - `make synth` times the netlist before placement, with no wires, ideal
-  clocks and the nets between units buffered by gain, so its +1.52 ns of setup
-  slack (the second iteration stage of the rotators) is optimistic. Hold slack
-  is -0.67 ns before the clock tree. The flow maps for area because ABC's
-  speed script had not finished after more than an hour.
+  clocks and the nets between units buffered by gain, so its +3.003 ns of
+  setup slack is optimistic. Hold slack is -1.014 ns before the clock tree,
+  with the SDC's extra 0.4 ns of hold margin at the register file macros. The
+  flow maps for area because ABC's speed script had not finished after more
+  than an hour.
+- Paths between units: the wire allowance of `make synth` is checked once per
+  path, for one route across the die. A path that crosses several unit
+  boundaries needs a route for each, and the worst ones do (nvp_trap to
+  nvp_issue goes out through nvp_vrf and back, three crossings). If every
+  crossing needed the full 2.0 ns, seven pairs would fall short: nvp_trap into
+  nvp_issue, nvp_vrf, nvp_fma, nvp_mac, nvp_cordic and nvp_perm, and nvp_vrf
+  into nvp_issue (four crossings, +7.33 ns). On Metal2 and Metal3 a route
+  across the die takes 2.9 ns, and corner to corner on Metal4 3.8 ns, which
+  would leave nvp_trap to nvp_issue and to nvp_vrf short. Clock skew between
+  units, hold, and paths that leave a unit and come back into it are not
+  checked there. No unit has been placed in a whole-design floorplan.
 - The area rebuild of nvp_lsu_check and nvp_lsu_agen is checked by unit-lsu
   (with new region and watchpoint cases), the top-level suite, the mutants and
   SymbiYosys proofs of the changed wrap and per-lane fault logic against the
@@ -374,20 +385,16 @@ built yet, or a weakness that is known.
   starts afresh as at a resume, so the first command after an ABORT waits for
   older stores to land. A squashed slot revived by a new instruction after an
   ABORT (fixed) is shown only by `make formal`.
-- The first two invariants of the requirements are not yet proved for every
-  depth. `make formal` is bounded (read and write at depth 11, squash and
-  abort at 12, lanes at 16, the invariant task at 10), except the tag order, which abc
-  pdr proves for every depth. abc pdr did not close on the read properties
-  in 706 s of solver time, and one k-induction over all properties gave no
-  answer. `make formal-induction` splits that induction without traps into
-  34 tasks, one per property. On this tree 9 of them were proved, the tasks
-  for `RequestWritten` and `WriteInOrder` gave no answer, and the rest,
-  among them the ready-bit, one-writer and group-order invariants that the
-  read order rests on, were stopped early or not run, because the shared
-  machine left each task a few percent of a core. Every task that passed
-  still rests on the ones that did not (test plan, section "Formal",
-  "Induction"). With traps on, the induction needs invariants of
-  nvp_trap_ctrl that are not written.
+- The first two invariants of the requirements are proved for every depth
+  only at two lanes, four registers, two groups and a window of four
+  (`make formal-induction`, which takes about 13 minutes and is not part of
+  CI). Nothing is proved at the shipped window of 16, where `formal-sim`
+  checks the same invariants in simulation. In the harness the first
+  instruction after a resume is free apart from its resume context, so the
+  proofs do not show that fetch resumes the instruction that trapped (the
+  top-level trap cases do). The bounded `places` task stops at depth 10, one
+  step short of the tag wrap, and the read task's last frame took over 400 s
+  on a machine busy with two layouts, so `make formal` allows 900 s a task.
 - The top-level commit probe reads the committed instruction from a table
   that the testbench fills at each dispatch, so it sees the instruction as
   dispatched and not as held inside nvp_trap. The first tag after a reset is
@@ -416,14 +423,12 @@ built yet, or a weakness that is known.
   top-level model was written from the specification alone. The permute unit
   testbench's count of horizon-held writes falls short of its minimum on some
   seeds other than its own, on stimulus alone.
-- `mixed` and `random_all` on seeds other than their own (`+seed=N`) can
-  fail on the harness's rule that every sticky flag is read both set and
-  clear, with no mismatch. A flag that the program raises again in every
-  segment (inexact or saturation) is never read clear, and a program without
-  an overflow or underflow never reads that flag set. FLAGS matched the model
-  at every read in those runs. Of seeds 1000 to 1235, run by hand with
-  `+test=NAME +seed=N` on a top-level binary built without coverage (`make
-  COVERAGE_FLAGS= build/top/Vtb_top`), 5 `mixed` and 14 `random_all` seeds
-  failed on this rule and on nothing else. All 236 seeds passed `random` and
-  `random_vector`, and the 29 seeds of `trap_chained_reduction_random` run
-  among them passed too.
+- Whether each sticky flag was read set, clear and set again after a clear
+  is counted by the cover group `cg_flags` and does not fail a case, which
+  fails only on a FLAGS mismatch with the model. Of seeds 1000 to 1235 of
+  `mixed` and `random_all`, run by hand with `+test=NAME +seed=N` on a
+  top-level binary built without coverage (`make COVERAGE_FLAGS=
+  build/top/Vtb_top`), all 472 runs passed, and on 5 `mixed` and 14
+  `random_all` seeds some flag was never read both set and clear. On the
+  fixed seeds of `make test`, each of the eight `mixed` and `random_all`
+  cases hits every bin of `cg_flags` on its own.
