@@ -97,31 +97,34 @@ lane's datapath is the one the eight-lane build repeats, so that its paths
 and routing density stand for the full unit. nvp_issue barely shrinks with
 the lanes and is taken at two lanes and eight registers (41,789 cells).
 nvp_lsu is taken at two lanes (49,583 cells), where its 16 bank queues alone
-keep it above 40,000 cells. Of this tree's layouts only nvp_perm has passed
-(the table below and the known issues), so release 1.0 is not declared.
+keep it above 40,000 cells. Release 1.0 waits until every unit's layout
+passes on one tree, so it is not declared.
 
-The table gives the layouts as they ended. They ran two or three at a time at
-three to five threads each, beside the test runs, and every unit in it has now
-had its second attempt, so the misses stand as known issues. A finished run is
-read by `syn/pnr_report.py` at the end of its log. For a run that was stopped,
-the figures are the flow's own from the metrics of its last finished stage,
-worst over the slow and fast corners (setup at the slow corner and hold at the
-fast one in every case), and they are no result. Since these runs the RTL of
-nvp_cordic (four iteration slots a stage) and nvp_tcm (the AXI slot plan) and
-the clock tree settings of `syn/config.mk` have changed. Only nvp_perm has
-been laid out again since, with the new clock tree settings. nvp_count, nvp_trap and nvp_cmdq were laid out on
-earlier trees, and their rows are under "Measured results".
+The table gives each unit's latest layout as it ended. The rows marked "this
+tree" ran on commit 5c744a9, whose RTL, `syn/config.mk` and `syn/nvp.sdc`
+are those of this tree, two at a time at four threads each, with nothing
+larger than one unit's tests beside them. nvp_perm ran on the tree before the
+SDC took its port reference from a flop's clock pin. It has no SRAM macro,
+so that pin and all its constraints are the same on this tree. The other
+rows are from earlier trees, and each says what has changed since. A finished
+run is read by `syn/pnr_report.py` at the end of its log. For a run that was
+stopped, the figures are the flow's own from the metrics of its last finished
+stage, worst over the slow and fast corners (setup at the slow corner and
+hold at the fast one in every case), and they are no result. nvp_count,
+nvp_trap and nvp_cmdq were laid out at full size on earlier trees, and their
+rows are under "Measured results". The RTL of nvp_count and nvp_trap has not
+changed since. nvp_cmdq's has.
 
 | Unit and size | Cells | Area | Utilization | Setup, slow / fast | Hold, slow / fast | DRC | Unrouted nets | State | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| nvp_perm, two lanes | 19,761 | 246,508 um2 | 49% | +3.064 / +6.200 ns | +0.359 / +0.122 ns | 0 | 0 | finished, passed (the first run, with the earlier clock tree settings, had 4 DRC errors at the `clk_i` pin) | `make pnr UNIT=nvp_perm NVP_PARAMS="Lanes 2"` |
-| nvp_vrf, two lanes | 37,416 | 915,277 um2 | 49% | +1.316 / +5.030 ns | -0.204 / -0.075 ns | 0 | 0 | finished, failed on hold (see the known issues) | `make pnr UNIT=nvp_vrf NVP_PARAMS="Lanes 2"` |
-| nvp_tcm, full size | 63,582 instances after global routing | | 42% | -1.63 ns | +0.07 ns | | | global routing without overflow, setup missed at two endpoints (`wready_o` of the AXI write side the worst), stopped in the first iteration of detailed routing | `make pnr UNIT=nvp_tcm` |
-| nvp_cordic, two lanes | 71,169 instances after global routing | | 49% | -1.74 ns | +0.20 ns | | | global routing without overflow, setup missed at 575 endpoints in the iteration stages, stopped in detailed routing | `make pnr UNIT=nvp_cordic NVP_PARAMS="Lanes 2"` |
-| nvp_fma, two lanes | 40,918 instances after global routing | | 45% | +4.65 ns | +0.20 ns | | | global routing without overflow, stopped in the first iteration of detailed routing | `make pnr UNIT=nvp_fma NVP_PARAMS="Lanes 2"` |
-| nvp_mac, two lanes | | | | | | | | not run | `make pnr UNIT=nvp_mac NVP_PARAMS="Lanes 2"` |
-| nvp_issue, two lanes and eight registers | | | | | | | | not run | `make pnr UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"` |
-| nvp_loop, full size | | | | | | | | not run | `make pnr UNIT=nvp_loop` |
+| nvp_mac, two lanes | 47,984 | 606,499 um2 | 48% | +4.516 / +7.005 ns | +0.379 / +0.100 ns | 0 | 0 | this tree, finished, passed | `make pnr UNIT=nvp_mac NVP_PARAMS="Lanes 2"` |
+| nvp_perm, two lanes | 19,761 | 246,508 um2 | 49% | +3.064 / +6.200 ns | +0.359 / +0.122 ns | 0 | 0 | finished, passed, constraints as on this tree (the first run, with the earlier clock tree settings, had 4 DRC errors at the `clk_i` pin) | `make pnr UNIT=nvp_perm NVP_PARAMS="Lanes 2"` |
+| nvp_vrf, two lanes | 38,124 | 926,170 um2 | 49% | +0.757 / +4.788 ns | -0.586 / -0.371 ns | 0 | 0 | this tree, finished, failed on hold at the register file macros' `B_ADDR` pins, with the SDC's extra 0.4 ns of hold margin there (see the known issues) | `make pnr UNIT=nvp_vrf NVP_PARAMS="Lanes 2"` |
+| nvp_tcm, full size | 63,582 instances after global routing | | 42% | -1.63 ns | +0.07 ns | | | earlier tree, before the AXI slot plan change and the SDC's flop reference; global routing without overflow, setup missed at two endpoints (`wready_o` of the AXI write side the worst), stopped in the first iteration of detailed routing | `make pnr UNIT=nvp_tcm` |
+| nvp_cordic, two lanes | 71,169 instances after global routing | | 49% | -1.74 ns | +0.20 ns | | | earlier tree, five iteration slots a stage; global routing without overflow, setup missed at 575 endpoints in the iteration stages, stopped in detailed routing | `make pnr UNIT=nvp_cordic NVP_PARAMS="Lanes 2"` |
+| nvp_fma, two lanes | 40,918 instances after global routing | | 45% | +4.65 ns | +0.20 ns | | | earlier tree, before the clock tree settings and the SDC's flop reference; global routing without overflow, stopped in the first iteration of detailed routing | `make pnr UNIT=nvp_fma NVP_PARAMS="Lanes 2"` |
+| nvp_issue, two lanes and eight registers | | | | | | | | not run on this tree | `make pnr UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"` |
+| nvp_loop, full size | | | | | | | | not run on this tree | `make pnr UNIT=nvp_loop` |
 | nvp_lsu, two lanes | | | | | | | | not run | `make pnr UNIT=nvp_lsu NVP_PARAMS="Lanes 2"` |
 
 ## Features that work
@@ -224,20 +227,15 @@ earlier trees, and their rows are under "Measured results".
 Each line is a test that fails, a target that is missed, a feature that is not
 built yet, or a weakness that is known.
 
-- Layout: of this tree's layouts only nvp_perm (two lanes) has passed, and
-  nvp_count, nvp_trap and nvp_cmdq passed on earlier trees. nvp_vrf finished
-  with negative hold slack. nvp_cordic and nvp_tcm missed
-  setup after global routing and were stopped, and nvp_fma (+4.65 ns setup
-  and +0.20 ns hold after global routing) was stopped in detailed routing to
-  leave the machine to the checks. Each of these units has now had two layout
-  attempts, and the table under "Running the checks" gives the best figures.
-  nvp_mac, nvp_issue and nvp_loop reached global routing without negative
-  slack on an earlier tree (+1.89, +0.03 and +0.26 ns setup) and were stopped
-  in detailed routing there, and they were not run on this tree. nvp_lsu has
-  not been laid out. Detailed routing
-  is the long stage here: nvp_vrf needed about 90 minutes of it
-  at three threads, and a restart of the queue cost nvp_perm and nvp_vrf
-  their first detailed routing.
+- Layout: on this tree nvp_mac (two lanes) passed and nvp_vrf (two lanes)
+  finished with negative hold slack, and nvp_perm passed with the same
+  constraints. nvp_count and nvp_trap passed on earlier trees with the RTL of
+  this one, and nvp_cmdq on an earlier RTL. nvp_cordic (four iteration slots
+  a stage) and nvp_tcm (the AXI slot plan) have not been laid out since their
+  RTL changed, and nvp_fma, nvp_issue, nvp_loop and nvp_lsu have no finished
+  layout (table under "Running the checks"). Detailed routing is the long
+  stage here: on this tree it took about 75 minutes for nvp_mac and 85 for
+  nvp_vrf at four threads, two layouts at a time.
 - Layout of nvp_perm: the first run finished with four DRC errors, two
   Metal2 spacing errors each reported twice, between the `clk_i` pin and its
   neighbours (`opnd_grp_i[118]` and `opnd_grp_i[139]`, 0.22 um apart at the
@@ -246,27 +244,35 @@ built yet, or a weakness that is known.
   which detailed routing cannot change. `syn/config.mk` now builds the clock
   tree without that rule (`CTS_ARGS`), which only the two root nets had, and
   the second run passed with 0 DRC errors (table under "Running the checks").
-- Layout of nvp_vrf: the macro placer stacked the eight banks of the two-lane
-  build against the core edge with their pin rows facing channels that the
-  halos keep free of cells, so a bank's logic sat on the far side of the
-  703 um wide bank, and the incremental global route stopped on GRT-0183
-  (40% utilization) or ended with 4,440 overflows (30%). `syn/vrf_macros.tcl`
-  now places the banks in back-to-back pairs at the centre of the core, and
-  global routing ends without overflow. With the port delays of the present
-  SDC, global routing ended at +0.27 ns, worst on the same-cycle path from
-  `wrreq_i` to `wrdone_o`, so the path from `rdreq_i` (-0.41 ns before) is no
-  longer negative there. The finished layout has 0 DRC errors and no unrouted
-  net, and setup passes at both corners (+1.316 ns slow, +5.030 ns fast), but
-  hold fails at both. At the slow corner write data from `wr_data_i` reaches a
-  bank's `B_DIN` through two gates, and the two-port macro asks for 0.94 ns of
-  hold there, so the path misses by 0.204 ns. At the fast corner `opnd_data_o`
-  misses its output hold budget by 0.075 ns. Both had the 0.2 ns margin after
-  global routing, so detailed routing's parasitics took about 0.4 ns from
-  them, and the flow repairs hold only before detailed routing. A larger
-  `HOLD_SLACK_MARGIN` for nvp_vrf, or hold delay on the write data ahead of
-  the banks, would be the next attempt. Neither has been tried.
-- Layout of a unit alone: the port delays now count from the clock pin of the
-  unit's own first register, so the clock tree's insertion delay is no longer
+- Layout of nvp_vrf: the banks are placed by `syn/vrf_macros.tcl` in
+  back-to-back pairs at the centre of the core, because the macro placer's
+  arrangement left global routing with thousands of overflows. The layout
+  misses hold at the two-port macros' write-side pins, which ask for 0.83 to
+  0.94 ns of hold at the slow corner, where write requests and data from the
+  input ports reach them through two or three gates. On an earlier tree the
+  finished layout missed by 0.204 ns at `B_DIN` (slow corner) and 0.075 ns at
+  `opnd_data_o` (fast corner), though both had the 0.2 ns repair margin after
+  global routing. On this tree three attempts were made. With
+  `HOLD_SLACK_MARGIN` at 0.6 ns and at 0.4 ns for nvp_vrf, the clock tree
+  stage stopped on RSZ-0060 (maximum buffer count) after 6,280 hold buffers,
+  most of them on the 2,900 collector flops that take the banks' read data.
+  The third attempt kept the margin at 0.2 ns and changed the SDC: the port
+  budgets count from a flop's clock pin instead of the first register by
+  name, which was a register file macro, and the register file macros' clock
+  pins get 0.4 ns more hold uncertainty. `opnd_data_o` then keeps its hold
+  budget, and the hold repair met its 0.2 ns margin after global routing. But
+  the finished layout misses by 0.586 ns at the slow corner and 0.371 ns at
+  the fast one, both at `B_ADDR` of the fourth bank, so extraction after
+  detailed routing took about 0.8 ns from these paths (without the extra
+  0.4 ns of uncertainty they would miss by 0.186 ns slow and pass by 0.03 ns
+  fast). Setup dropped to +0.757 ns, on the same-cycle path from `wrreq_i` to
+  `wrdone_o`, which shares the write request logic with `B_ADDR` and was
+  -0.05 ns after global routing. The next attempt would repair hold on the
+  routed design with its extracted parasitics (an ECO after detailed routing)
+  or move the write request and address into the bank wrapper's own flops,
+  which changes when a write reaches the bank.
+- Layout of a unit alone: the port delays count from the clock pin of the
+  unit's first flop by name, so the clock tree's insertion delay is not
   charged to the ports. On nvp_tcm the SRAM read data reached `core_rdata_o`
   at -0.57 ns after the clock tree (-2.80 ns with the old constraints) and was
   not among the two failing endpoints after global routing. Inputs still get
