@@ -77,9 +77,9 @@ make gate-count-verilator # nvp_count's netlist in lockstep with its RTL in Veri
 
 `bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
 `build/venv`) and runs lint, elab, mutants, formal, test and coverage, printing
-the time of each. On eight cores, beside two layout runs,
-the whole run took 46 minutes on this tree: lint 90 s, elab 85 s,
-mutants 980 s, formal 142 s, test 1,439 s and coverage 2 s. The EDA tools (Verilator 5.052, slang, Yosys with
+the time of each. On eight cores, with no layout beside it, the whole run
+took 42 minutes on this tree: lint 67 s, elab 72 s, mutants 613 s, formal
+232 s, test 1,527 s and coverage 3 s. The EDA tools (Verilator 5.052, slang, Yosys with
 read_slang, eqy, SymbiYosys) are taken from the machine. `make coverage` reads
 the coverage files that `make test` leaves, so it runs after it. `make synth`,
 `make pnr` and the gate-level targets need the OpenROAD flow in `$FLOW_HOME`
@@ -214,7 +214,7 @@ changed since. nvp_cmdq's has.
 | Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart | 928,052 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,562 (250,000), nvp_mac 150,886 (160,000), nvp_fma 139,083 (150,000), nvp_lsu 116,727 (120,000), nvp_perm 70,580 (90,000), nvp_vrf 66,821 and 32 macros (70,000), nvp_issue 51,752 (70,000), nvp_tcm 47,994 and 32 macros, nvp_loop 34,890 and 3 macros, nvp_cmdq 17,953, nvp_trap 10,970 and nvp_count 3,771 (115,578 together, 120,000), 63 in the top level and reset synchronizer | every unit within its budget | `make synth` |
 | Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +3.003 ns, from nvp_trap's commit pointer (`u_commit/head_o`) through nvp_issue and nvp_vrf into nvp_issue's next-group register (`next_o`), after gain buffering and with no wires | 0 ns or more | `make synth` |
 | Worst setup path between two units, for each of the 89 ordered pairs that a path connects, before placement at the slow corner | every pair at least +3.003 ns (nvp_trap to nvp_issue through nvp_vrf, 102 cells); then nvp_trap to nvp_vrf +3.640 ns, nvp_trap to nvp_fma +4.410 ns, nvp_trap to nvp_lsu +4.449 ns, nvp_issue to nvp_vrf +6.000 ns, nvp_tcm to nvp_lsu +6.400 ns | the wire allowance of 2.0 ns for a route across the die (`doc/architecture.rst`, "Timing between units") | `make synth` |
-| Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (796 of 802) and 99.1% of branches (1,130 of 1,140); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/98.8%, nvp_vrf 100/100%, packages 100/92.9%; all 111 design cover points and all 237 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
+| Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (796 of 802) and 99.1% of branches (1,130 of 1,140); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/98.8%, nvp_vrf 100/100%, packages 100/92.9%; all 111 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
 | Layout of nvp_count alone at 64 MHz (earlier tree) | 4,588 cells, 58,302 um2 at 49% utilization; setup +7.23 ns slow and +9.78 ns fast, hold +0.53 ns slow and +0.11 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_count` |
 | Layout of nvp_cmdq alone at 64 MHz (earlier tree, RTL before the command port and APB shared one ready flop) | 27,254 cells, 382,575 um2 at 53% utilization; setup +0.140 ns slow and +4.557 ns fast, hold +0.377 ns slow and +0.100 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_cmdq` |
 | Layout of nvp_trap alone at 64 MHz (earlier tree) | 13,088 cells, 163,174 um2 at 47% utilization; setup +2.241 ns slow and +6.209 ns fast, hold +0.381 ns slow and +0.102 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_trap` |
