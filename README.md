@@ -218,7 +218,7 @@ changed since. nvp_cmdq's has.
 | Layout of nvp_count alone at 64 MHz (earlier tree) | 4,588 cells, 58,302 um2 at 49% utilization; setup +7.23 ns slow and +9.78 ns fast, hold +0.53 ns slow and +0.11 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_count` |
 | Layout of nvp_cmdq alone at 64 MHz (earlier tree, RTL before the command port and APB shared one ready flop) | 27,254 cells, 382,575 um2 at 53% utilization; setup +0.140 ns slow and +4.557 ns fast, hold +0.377 ns slow and +0.100 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_cmdq` |
 | Layout of nvp_trap alone at 64 MHz (earlier tree) | 13,088 cells, 163,174 um2 at 47% utilization; setup +2.241 ns slow and +6.209 ns fast, hold +0.381 ns slow and +0.102 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_trap` |
-| Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on the tree before the four-slot rotator and the nvp_tcm slot plan change) | every control output low during reset and known after it, 38 cycles; the netlist compiles in 88 s at 9.0 GB and runs in 60 s at 3.2 GB | every control output known | `make gate-reset` |
+| Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on this tree's RTL) | every control output low during reset and known after it, 38 cycles; the netlist compiles in 73 s at 9.1 GB and runs in 59 s at 3.2 GB | every control output known | `make gate-reset` |
 | FIR program on the netlist of `make synth` on the tree before the four-slot rotator and the nvp_tcm slot plan change, ports only, one sample of the 64-sample block | passed, 10,951 cycles in 84 minutes beside other jobs; cycle counts and MAC use (2,064 of 2,241 by COUNT1 / COUNT0) equal to the RTL run, which the target checks; every TCM word written (128) equal to the model | bit-exact | `make gate-fir GATE_FIR_SAMPLES=1` |
 | nvp_count's netlist in lockstep with its RTL in Verilator (PDK cell models with their delayed nets tied to the pins, zero delay) | 20,000 random cycles equal at every output; two netlist faults planted on copies as deliberate test bugs were caught | equal every cycle | `make gate-count-verilator` |
 
