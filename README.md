@@ -113,7 +113,7 @@ stage, worst over the slow and fast corners (setup at the slow corner and
 hold at the fast one in every case), and they are no result. nvp_count,
 nvp_trap and nvp_cmdq were laid out at full size on earlier trees, and their
 rows are under "Measured results". The RTL of nvp_count and nvp_trap has not
-changed since. nvp_cmdq's has.
+changed since the commits that recorded those rows, and nvp_cmdq's has.
 
 | Unit and size | Cells | Area | Utilization | Setup, slow / fast | Hold, slow / fast | DRC | Unrouted nets | State | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -229,8 +229,9 @@ built yet, or a weakness that is known.
 
 - Layout: on this tree nvp_mac (two lanes) passed and nvp_vrf (two lanes)
   finished with negative hold slack, and nvp_perm passed with the same
-  constraints. nvp_count and nvp_trap passed on earlier trees with the RTL of
-  this one, and nvp_cmdq on an earlier RTL. nvp_cordic (four iteration slots
+  constraints. nvp_count, nvp_trap and nvp_cmdq passed on earlier trees. The
+  RTL of nvp_count and nvp_trap has not changed since the commits that
+  recorded their rows, and nvp_cmdq's has. nvp_cordic (four iteration slots
   a stage) and nvp_tcm (the AXI slot plan) have not been laid out since their
   RTL changed, and nvp_fma, nvp_issue, nvp_loop and nvp_lsu have no finished
   layout (table under "Running the checks"). Detailed routing is the long
