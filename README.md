@@ -109,7 +109,8 @@ passes on one tree, so it is not declared.
 
 The table gives each unit's latest layout as it ended. The rows marked "this
 tree" ran on commit 5c744a9 (nvp_mac), d98ee34 (nvp_cordic, nvp_tcm,
-nvp_issue) or 0cb897e (nvp_perm, nvp_vrf, nvp_cmdq), two at a time at four
+nvp_issue), 0cb897e (nvp_perm, nvp_vrf, nvp_cmdq) or cb94bf2 (nvp_fma,
+nvp_loop), two at a time at four
 threads each, with nothing larger than one unit's tests beside them. For each
 of these units the RTL, `syn/nvp.sdc` and its settings in `syn/config.mk` are
 those of this tree. A finished run is read by `syn/pnr_report.py` at the end
@@ -131,10 +132,10 @@ rows.
 | nvp_vrf, two lanes | 37,774 | 921,810 um2 | 49% | -1.420 / +3.916 ns | +0.412 / +0.151 ns | 0 | 0 | this tree (commit 0cb897e), finished, failed on setup at the slow corner, with the layer RC of `syn/layer_rc.tcl` and the hold repair after routing (`syn/route_hold.tcl`), which found -0.115 ns of hold after detailed routing, repaired it and routed again in the flow. The flow's own report on the hierarchical database gives -0.839 ns; the path was not read before the session's end | `make pnr UNIT=nvp_vrf NVP_PARAMS="Lanes 2"` |
 | nvp_tcm, full size | 49,849 before placement | | | +1.04 ns after global routing | | 53,021 after the second iteration | | this tree, banks placed by `syn/bank_macros.tcl`, global routing without overflow, stopped in the third iteration of detailed routing after about two hours of it, at the end of the session's time for layouts. The first attempt, with the flow's macro placer, was stopped in global routing with about 20,000 overflowing routing cells after 19 of 30 extra iterations | `make pnr UNIT=nvp_tcm` |
 | nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | this tree, finished, passed on the second attempt, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic NVP_PARAMS="Lanes 2"` |
-| nvp_fma, two lanes | 40,918 instances after global routing | | 45% | +4.65 ns | +0.20 ns | | | earlier tree, before the clock tree settings and the SDC's flop reference; global routing without overflow, stopped in the first iteration of detailed routing | `make pnr UNIT=nvp_fma NVP_PARAMS="Lanes 2"` |
+| nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma NVP_PARAMS="Lanes 2"` |
 | nvp_issue, two lanes and eight registers | 41,789 before placement | | | +0.07 ns after global routing | | 28,851 after the first iteration | | this tree, global routing without overflow, stopped in the second iteration of detailed routing after 57 minutes of it, at the end of the session's time for layouts | `make pnr UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"` |
 | nvp_cmdq, full size | 27,203 | 380,166 um2 | 53% | +0.178 / +4.575 ns | +0.419 / +0.103 ns | 0 | 0 | this tree (commit 0cb897e), finished, passed | `make pnr UNIT=nvp_cmdq` |
-| nvp_loop, full size | | | | | | | | not run on this tree | `make pnr UNIT=nvp_loop` |
+| nvp_loop, full size | 52,083 | 915,669 um2 | 51% | +1.291 / +5.391 ns | +0.007 / +0.040 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 86 minutes) | `make pnr UNIT=nvp_loop` |
 | nvp_lsu, two lanes | | | | | | | | not run | `make pnr UNIT=nvp_lsu NVP_PARAMS="Lanes 2"` |
 
 ## Features that work
@@ -252,9 +253,11 @@ built yet, or a weakness that is known.
   nvp_cmdq (full size) passed, nvp_vrf (two lanes) finished with -1.420 ns of
   setup slack at the slow corner, and nvp_tcm (full size) and nvp_issue (two
   lanes, eight registers) were stopped in detailed routing without a result.
-  nvp_count and nvp_trap passed on earlier trees with the RTL they have now.
-  nvp_fma, nvp_loop and nvp_lsu have not been laid out on this tree (table
-  under "Running the checks"). Detailed routing is the long stage: at four
+  nvp_fma (two lanes) and nvp_loop (full size) passed on commit cb94bf2, with
+  the RTL of this tree. nvp_count and nvp_trap passed on earlier trees with
+  the RTL they have now. nvp_lsu has not been laid out on this tree (table
+  under "Running the checks"). nvp_loop's hold slack at the slow corner is
+  +0.007 ns, inside the flow's 0.2 ns repair margin. Detailed routing is the long stage: at four
   threads, two layouts at a time, it took 52 minutes for nvp_cordic, and
   nvp_tcm had not finished after two hours.
 - Layout of nvp_vrf on commit 0cb897e, with `syn/layer_rc.tcl` and
