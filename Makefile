@@ -298,6 +298,9 @@ OPENROAD ?= openroad
 SYN_CONFIG := $(CURDIR)/syn/config.mk
 SYN_RESULTS := $(BUILD)/orfs/results/ihp-sg13g2/nvp/base
 SYN_REPORTS := $(BUILD)/synth
+# Slack in ns that a path between units keeps for each route between placed
+# units, from the architecture document, section "Timing between units"
+WIRE_ALLOWANCE := 2.0
 STDCELL_SLOW_LIB := $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 STDCELL_LEFS := $(FLOW_HOME)/platforms/ihp-sg13g2/lef/sg13g2_tech.lef \
   $(FLOW_HOME)/platforms/ihp-sg13g2/lef/sg13g2_stdcell.lef
@@ -330,6 +333,7 @@ synth:
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=2 synth
 	@rm -rf $(SYN_REPORTS) && mkdir -p $(SYN_REPORTS)
 	NVP_NETLIST=$(SYN_RESULTS)/1_2_yosys.v NVP_SDC=syn/nvp.sdc NVP_REPORT_DIR=$(SYN_REPORTS) \
+	  NVP_WIRE_ALLOWANCE=$(WIRE_ALLOWANCE) \
 	  NVP_SLOW_LIBS="$(STDCELL_SLOW_LIB) $(MACRO_SLOW_LIBS)" NVP_LEFS="$(STDCELL_LEFS) $(MACRO_LEFS)" \
 	  $(OPENROAD) -no_init -no_splash -exit syn/timing.tcl > $(SYN_REPORTS)/timing.log 2>&1 \
 	  || { tail -20 $(SYN_REPORTS)/timing.log; exit 1; }

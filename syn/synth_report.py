@@ -4,10 +4,6 @@ import re
 import sys
 from pathlib import Path
 
-# Slack in ns that every path between two units must keep for the wires between
-# the placed units, derived in the architecture document, "Timing between units"
-WIRE_ALLOWANCE = 2.0
-
 
 class ReportError(Exception):
     pass
@@ -59,29 +55,58 @@ def parse_paths(text):
 
 
 def parse_crossings(text):
-    crossings = []
-    pairs = None
+    allowance = None
+    paths = {"worst": {}, "least": {}}
+    counts = {}
     for line in text.splitlines():
-        match = re.fullmatch(r"crossing (\S+) (\S+) slack (-?\d+\.\d+) arrival (-?\d+\.\d+) cells (\d+) "
-                             r"hops (\d+) through (\S+) start (\S+) end (\S+)", line.strip())
-        if match and pairs is None:
-            source, sink, slack, arrival, cells, hops, through, start, end = match.groups()
-            crossings.append({"pair": f"{source} -> {sink}", "slack": float(slack), "arrival": float(arrival),
-                              "cells": int(cells), "hops": int(hops), "through": "" if through == "-" else through,
-                              "start": start, "end": end})
+        line = line.strip()
+        match = re.fullmatch(r"allowance (\d+\.\d+)", line)
+        if match and allowance is None and not counts and not any(paths.values()):
+            allowance = float(match.group(1))
             continue
-        match = re.fullmatch(r"pairs (\d+)", line.strip())
-        if match and pairs is None:
-            pairs = int(match.group(1))
+        match = re.fullmatch(r"(worst|least) (\S+) (\S+) slack (-?\d+\.\d+) margin (-?\d+\.\d+) hops (\d+) "
+                             r"charged (\d+) cells (\d+) through (\S+) start (\S+) end (\S+)", line)
+        if match and allowance is not None and match.group(1) not in counts:
+            kind, source, sink, slack, margin, hops, charged, cells, through, start, end = match.groups()
+            pair = f"{source} -> {sink}"
+            if pair in paths[kind]:
+                raise ReportError(f"the crossing report lists {pair} twice: {line!r}")
+            paths[kind][pair] = {"slack": float(slack), "margin": float(margin), "hops": int(hops),
+                                 "charged": int(charged), "cells": int(cells),
+                                 "through": "" if through == "-" else through, "start": start, "end": end}
+            continue
+        match = re.fullmatch(r"(worst|least) pairs (\d+)", line)
+        if match and allowance is not None and match.group(1) not in counts:
+            counts[match.group(1)] = int(match.group(2))
             continue
         raise ReportError(f"unparsed crossing line: {line!r}")
-    if pairs is None:
-        raise ReportError("the crossing report has no closing pair count")
-    if pairs != len(crossings):
-        raise ReportError(f"the crossing report counts {pairs} pairs but lists {len(crossings)}")
-    if not crossings:
+    if allowance is None:
+        raise ReportError("the crossing report has no wire allowance")
+    for kind in paths:
+        if kind not in counts:
+            raise ReportError(f"the crossing report has no closing {kind} pair count")
+        if counts[kind] != len(paths[kind]):
+            raise ReportError(f"the crossing report counts {counts[kind]} {kind} pairs but lists {len(paths[kind])}")
+    if not paths["worst"]:
         raise ReportError("no path between units in the crossing report")
-    return crossings
+    if paths["worst"].keys() != paths["least"].keys():
+        raise ReportError("the worst-slack and least-margin searches found different pairs")
+
+    # The least-margin search must account for its own charges and must not
+    # lose to the worst-slack path. Values are rounded to 1 ps.
+    crossings = []
+    for pair, worst in paths["worst"].items():
+        least = paths["least"][pair]
+        if worst["charged"] != 0:
+            raise ReportError(f"{pair}: the worst-slack path carries {worst['charged']} charged steps")
+        if least["charged"] != least["hops"]:
+            raise ReportError(f"{pair}: the allowance was charged on {least['charged']} steps "
+                              f"of a path with {least['hops']} hops")
+        if least["margin"] > worst["margin"] + 0.002 or least["slack"] < worst["slack"] - 0.002:
+            raise ReportError(f"{pair}: the least-margin path ({least['margin']:.3f} ns) does not agree "
+                              f"with the worst-slack path ({worst['slack']:.3f} ns, {worst['hops']} hops)")
+        crossings.append({"pair": pair, "worst": worst, "least": least})
+    return allowance, crossings
 
 
 def parse_units(text):
@@ -104,7 +129,7 @@ def main():
     try:
         summary = parse_summary(read(report_dir / "summary.rpt"))
         paths = parse_paths(read(report_dir / "setup_paths.rpt"))
-        crossings = parse_crossings(read(report_dir / "crossings.rpt"))
+        allowance, crossings = parse_crossings(read(report_dir / "crossings.rpt"))
         units = parse_units(read(report_dir / "units.rpt"))
         constraint_lines = [line for line in read(report_dir / "check_setup.rpt").splitlines() if line.strip()]
     except ReportError as error:
@@ -120,12 +145,17 @@ def main():
     for slack, start, end in paths:
         print(f"  {slack:8.3f}  {start} -> {end}")
     print()
-    print(f"worst setup path between units, {len(crossings)} pairs, wire allowance {WIRE_ALLOWANCE:.3f} ns")
-    print(f"  {'pair':<22} {'slack':>8} {'arrival':>8} {'cells':>5} {'hops':>4}  start -> end (through)")
-    for crossing in sorted(crossings, key=lambda c: c["slack"]):
-        through = f" ({crossing['through']})" if crossing["through"] else ""
-        print(f"  {crossing['pair']:<22} {crossing['slack']:8.3f} {crossing['arrival']:8.3f} {crossing['cells']:>5} "
-              f"{crossing['hops']:>4}  {crossing['start']} -> {crossing['end']}{through}")
+    print(f"paths between units, {len(crossings)} ordered pairs, wire allowance {allowance:.3f} ns a hop")
+    print(f"  {'':<22} {'worst slack':>13}   {'least margin':>22}")
+    print(f"  {'pair':<22} {'slack':>8} {'hops':>4}   {'slack':>8} {'hops':>4} {'margin':>8}  result  "
+          f"least-margin path (through)")
+    for crossing in sorted(crossings, key=lambda c: c["least"]["margin"]):
+        slack_path, margin_path = crossing["worst"], crossing["least"]
+        through = f" ({margin_path['through']})" if margin_path["through"] else ""
+        result = "pass" if margin_path["margin"] >= 0 else "FAIL"
+        print(f"  {crossing['pair']:<22} {slack_path['slack']:8.3f} {slack_path['hops']:>4}   "
+              f"{margin_path['slack']:8.3f} {margin_path['hops']:>4} {margin_path['margin']:8.3f}  {result:<6}  "
+              f"{margin_path['start']} -> {margin_path['end']}{through}")
     print()
     print(f"{'unit':<14} {'cells':>8} {'macros':>7}")
     for name, cells, macros in units:
@@ -139,12 +169,13 @@ def main():
     else:
         print("constraint check clean")
 
-    short = [c for c in crossings if c["slack"] < WIRE_ALLOWANCE]
+    short = [c for c in crossings if c["least"]["margin"] < 0]
     if worst < 0:
         print("FAIL synth: setup slack is negative")
     for crossing in short:
-        print(f"FAIL synth: {crossing['pair']} keeps {crossing['slack']:.3f} ns of slack, "
-              f"less than the wire allowance of {WIRE_ALLOWANCE:.3f} ns")
+        least = crossing["least"]
+        print(f"FAIL synth: {crossing['pair']} keeps {least['slack']:.3f} ns of slack over {least['hops']} hops, "
+              f"{-least['margin']:.3f} ns short of the wire allowance of {least['hops'] * allowance:.3f} ns")
     if worst < 0 or short:
         return 1
     print("PASS synth")

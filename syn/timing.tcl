@@ -18,8 +18,13 @@ proc unit_of {name} {
 
 # leaf cells and macros of each unit, counted before any buffering
 set counts [dict create]
+set glue [dict create]
 foreach cell [get_cells *] {
-  set unit [unit_of [get_full_name $cell]]
+  set name [get_full_name $cell]
+  set unit [unit_of $name]
+  if {$unit eq "top"} {
+    dict set glue $name 1
+  }
   dict incr counts "$unit cells"
   dict incr counts "$unit macros" 0
   if {[string match RM_IHPSG13_* [get_property $cell ref_name]]} {
@@ -52,11 +57,99 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
 # unclocked registers, ports without delays, loops
 check_setup -verbose > $report_dir/check_setup.rpt
 
-# Worst setup path between units
+# Paths between units
+# A hop is a step into a unit from a cell outside it, each a route of its own
+# after placement. A gain buffer that repair_design put at the top level goes
+# with the unit whose net it buffers. Logic of the top level itself belongs to
+# no unit, so a step into it is no hop, and the step out of it into a unit is.
+set buffers [dict create]
+proc owner {instance} {
+  set name [get_full_name $instance]
+  set unit [unit_of $name]
+  if {$unit ne "top" || [dict exists $::glue $name]} {
+    return $unit
+  }
+  if {![dict exists $::buffers $name]} {
+    set driver ""
+    set inputs [get_pins -quiet -of_objects $instance -filter "direction == input"]
+    if {[llength $inputs] == 1 && [set net [[lindex $inputs 0] net]] ne "NULL"} {
+      set driver [lindex [sta::net_driver_pins $net] 0]
+    }
+    dict set ::buffers $name [expr {$driver eq "" || [$driver is_top_level_port] ? "top" : [owner [$driver instance]]}]
+  }
+  return [dict get $::buffers $name]
+}
+
+# Net steps that carry the allowance show up as net delays of at least that
+# much, because the netlist has no wires.
+proc walk {path_end from to} {
+  set instances {}
+  set through {}
+  set last ""
+  set hops 0
+  set charged 0
+  foreach point [get_property $path_end points] {
+    set instance [[get_property $point pin] instance]
+    set arrival [get_property $point arrival]
+    if {[get_full_name $instance] ne [lindex $instances end]} {
+      set unit [owner $instance]
+      if {$last ne "" && $unit ne "top" && $unit ne $last} {
+        incr hops
+      }
+      if {$last ne "" && $arrival - $previous > $::allowance - 0.001} {
+        incr charged
+      }
+      if {$unit ni [list $from $to top] && $unit ni $through} {
+        lappend through $unit
+      }
+      lappend instances [get_full_name $instance]
+      set last $unit
+    }
+    set previous $arrival
+  }
+  list [llength $instances] $hops $charged $through
+}
+
 # One search per launching unit, to the registers of all the others, keeps the
 # worst path to every endpoint. The first path into each other unit is then the
 # worst of that pair. Paths are filtered per search, so each is reported before
-# the next search frees it. Glue and gain buffers at the top belong to no unit.
+# the next search frees it.
+proc report_pairs {kind registers crossings paths} {
+  sta::redirect_file_begin $paths
+  set pairs 0
+  foreach from [lsort [dict keys $registers]] {
+    set to {}
+    dict for {unit cells} $registers {
+      if {$unit ne $from} {
+        lappend to {*}$cells
+      }
+    }
+    set path_ends [find_timing_paths -path_delay max -from [dict get $registers $from] -to $to \
+      -group_path_count 10000000 -endpoint_path_count 1 -sort_by_slack]
+    set seen {}
+    foreach path_end $path_ends {
+      set end [get_full_name [get_property $path_end endpoint]]
+      set unit [unit_of $end]
+      if {$unit in $seen} {
+        continue
+      }
+      lappend seen $unit
+
+      lassign [walk $path_end $from $unit] cells hops charged through
+      set slack [expr {[get_property $path_end slack] + $charged * $::allowance}]
+      puts $crossings [format "%s %s %s slack %.3f margin %.3f hops %d charged %d cells %d through %s start %s end %s" \
+        $kind $from $unit $slack [expr {$slack - $hops * $::allowance}] $hops $charged $cells \
+        [expr {[llength $through] ? [join $through ,] : "-"}] \
+        [get_full_name [get_property $path_end startpoint]] $end]
+      sta::report_path_end $path_end
+      incr pairs
+    }
+  }
+  sta::redirect_file_end
+  puts $crossings "$kind pairs $pairs"
+}
+
+set allowance $::env(NVP_WIRE_ALLOWANCE)
 set registers [dict create]
 foreach cell [all_registers -edge_triggered] {
   dict lappend registers [unit_of [get_full_name $cell]] $cell
@@ -64,55 +157,51 @@ foreach cell [all_registers -edge_triggered] {
 dict unset registers top
 
 set crossings [open $report_dir/crossings.rpt w]
+puts $crossings [format "allowance %.3f" $allowance]
 sta::set_report_path_digits 3
-sta::redirect_file_begin $report_dir/crossing_paths.rpt
-set pairs 0
-foreach from [lsort [dict keys $registers]] {
-  set to {}
-  dict for {unit cells} $registers {
-    if {$unit ne $from} {
-      lappend to {*}$cells
-    }
-  }
-  set path_ends [find_timing_paths -path_delay max -from [dict get $registers $from] -to $to \
-    -group_path_count 10000000 -endpoint_path_count 1 -sort_by_slack]
-  set seen {}
-  foreach path_end $path_ends {
-    set start [get_full_name [get_property $path_end startpoint]]
-    set end [get_full_name [get_property $path_end endpoint]]
-    set unit [unit_of $end]
-    if {$unit in $seen} {
-      continue
-    }
-    lappend seen $unit
+report_pairs worst $registers $crossings $report_dir/crossing_paths.rpt
 
-    # A hop is a step from one unit into another, each a route of its own
-    # after placement. Steps through the top level do not count.
-    set instances {}
-    set through {}
-    set last $from
-    set hops 0
-    foreach point [get_property $path_end points] {
-      set instance [get_full_name [[get_property $point pin] instance]]
-      if {$instance ni $instances} {
-        lappend instances $instance
-      }
-      set other [unit_of $instance]
-      if {$other ne "top" && $other ne $last} {
-        incr hops
-        set last $other
-      }
-      if {$other ni [list $from $unit top] && $other ni $through} {
-        lappend through $other
-      }
-    }
-    puts $crossings [format "crossing %s %s slack %.3f arrival %.3f cells %d hops %d through %s start %s end %s" \
-      $from $unit [get_property $path_end slack] [sta::time_sta_ui [$path_end data_arrival_time]] \
-      [llength $instances] $hops [expr {[llength $through] ? [join $through ,] : "-"}] $start $end]
-    sta::report_path_end $path_end
-    incr pairs
+# The allowance goes on every net step into a unit from a cell of another
+# owner as an annotated wire delay. The slack of a path is then its margin, and
+# the same search finds the path of least margin for every pair. We set the
+# arcs from the driver's edges directly, because set_assigned_delay walks all
+# of them again for every load pin, which is far too slow on this design.
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
   }
 }
-sta::redirect_file_end
-puts $crossings "pairs $pairs"
+set scene [sta::cmd_scene]
+set delay [sta::time_ui_sta $allowance]
+set steps 0
+foreach net [get_nets *] {
+  set driver [sta::net_driver_pins $net]
+  if {[llength $driver] != 1} {
+    continue
+  }
+  set driver [lindex $driver 0]
+  if {[$driver is_top_level_port]} {
+    if {[get_full_name $driver] in $clock_ports} {
+      continue
+    }
+    set source top
+  } else {
+    set source [owner [$driver instance]]
+  }
+  set edges [[lindex [$driver vertices] 0] out_edge_iterator]
+  while {[$edges has_next]} {
+    set edge [$edges next]
+    set load [$edge to_pin]
+    if {![$load is_top_level_port] && [set unit [owner [$load instance]]] ne "top" && $unit ne $source} {
+      foreach arc [$edge timing_arcs] {
+        sta::set_arc_delay $edge $arc $scene max $delay
+      }
+      incr steps
+    }
+  }
+  $edges finish
+}
+puts "allowance on $steps net steps"
+report_pairs least $registers $crossings $report_dir/margin_paths.rpt
 close $crossings
