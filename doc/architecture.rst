@@ -128,14 +128,16 @@ runs on the synthesized netlist of nvp_top, at the slow corner, with ideal
 clocks and without wires.
 
 For every ordered pair of units that a path connects, ``make synth`` reports
-the worst setup path from a flop or SRAM macro of the first unit to one of the
-second (``crossings.rpt``, with the full paths in ``crossing_paths.rpt``). A
-path through a third unit counts for the units at its two ends and names the
-one it passes. Each step from one unit into another is counted as a hop, so a
-path from nvp_trap into nvp_issue that goes out to nvp_vrf and back has three.
-Top-level ports are left out, because their budgets come from the SDC. A path
-that leaves a unit and comes back into it through another unit is not
-reported.
+the setup paths from a flop or SRAM macro of the first unit to one of the
+second (``crossings.rpt``, with the full paths in ``crossing_paths.rpt`` and
+``margin_paths.rpt``). A path through a third unit counts for the units at its
+two ends and names the one it passes. Every step into a unit from a cell
+outside it is counted as a hop, so a path from nvp_trap into nvp_issue that
+goes out to nvp_vrf and back has three. A gain buffer that the timing script
+puts at the top level counts with the unit whose net it buffers, and the top
+level's own logic belongs to no unit. Top-level ports are left out, because
+their budgets come from the SDC. A path that leaves a unit and comes back into
+it through another unit is not reported.
 
 The netlist has no wires, so every such path must keep enough slack for the
 route between the placed units. We call this the wire allowance and estimate it
@@ -151,17 +153,31 @@ um). OpenSTA, with the slow Liberty and that RC distributed along the wire,
 times a chain of sg13g2_buf_8 repeaters every 1.6 mm at 0.45 ns a stage, or
 0.28 ns per mm, and the figure stays within 0.01 ns per mm for spacings from
 1.2 to 2 mm. One side of the die then takes 1.9 ns, and we round the allowance
-up to 2.0 ns. ``make synth`` fails when a path between units keeps less slack
-than this.
+up to 2.0 ns (``WIRE_ALLOWANCE`` in the Makefile).
 
-The allowance covers one route of one die side on the upper layers, and it is
-checked once per path, whatever its hops. A path with several hops has a route
-for each of them. A route from corner to corner is twice as long, and a route
-on Metal2 and Metal3 (the platform's average signal RC) takes 0.44 ns per mm,
-2.9 ns across the die. The floorplan must therefore place the units of the
-paths with the least slack, and of the paths with several hops, next to each
-other. Wires inside the units, clock skew between units and hold are not part
-of the allowance.
+A path with several hops has a route for each of them, so the allowance is
+charged once per hop. We call the slack that is left after the charges the
+margin of the path, and ``make synth`` fails when any pair has a path with a
+negative margin. For example, a path from nvp_trap into nvp_issue through
+nvp_vrf with 5.0 ns of slack keeps a margin of -1.0 ns after its three hops.
+
+The path with the least slack of a pair is not always the one with the least
+margin, because a path with more hops and a little more slack can fall shorter.
+The timing script therefore searches every pair twice. The first search gives
+the path with the least slack. Before the second, every net step that counts as
+a hop is annotated with a wire delay equal to the allowance, so the slack of
+each path becomes its margin and the same search returns the path with the
+least margin. Both are listed per pair. In ``margin_paths.rpt`` each charge
+is added to the delay of the first cell of a unit, and the slack printed there
+is the margin. The report reader checks that the charges found on each path
+equal its hops.
+
+The allowance covers one route of one die side on the upper layers. A route
+from corner to corner is twice as long, and a route on Metal2 and Metal3 (the
+platform's average signal RC) takes 0.44 ns per mm, 2.9 ns across the die. The
+floorplan must therefore place the units of the paths with the least margin
+next to each other. Wires inside the units, clock skew between units and hold
+are not part of the allowance.
 
 Where to look next
 ------------------
