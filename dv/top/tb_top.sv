@@ -1,4 +1,4 @@
-// nvp_top with its ports and the commit, loop state and MAC probes brought out to the harness
+// nvp_top with its ports and the commit, loop, window and MAC probes brought out
 module tb_top
   import nvp_pkg::*;
 (
@@ -91,8 +91,24 @@ module tb_top
   output logic [NVP_AREGS-1:0][31:0]                    areg_length_o,
   output logic [31:0]                                   mode_o,
 
-  // trap controller leaves Run: the detection cycle of a fault
-  output logic freeze_o,
+  // dispatch and clear reports, for the detection cycle of faults
+  output logic                                     dispatch_valid_o,
+  output logic [NVP_TAG_W-1:0]                     dispatch_tag_o,
+  output logic [NVP_GROUP_W:0]                     dispatch_groups_o,
+  output logic                                     dispatch_may_trap_o,
+  output logic [2:0]                               dispatch_unit_o,
+  output logic [4:0]                               dispatch_func_o,
+  output logic                                     dispatch_trap_enable_o,
+  output logic                                     dispatch_rejected_o,
+  output logic                                     dispatch_resumed_o,
+  output logic [NVP_ELEM_W-1:0]                    dispatch_resume_elem_o,
+  output logic [NVP_CPORTS-1:0]                    clear_valid_o,
+  output logic [NVP_CPORTS-1:0][NVP_TAG_W-1:0]     clear_tag_o,
+  output logic [NVP_CPORTS-1:0][NVP_GROUP_W-1:0]   clear_group_o,
+  output logic [NVP_CPORTS-1:0]                    clear_fault_o,
+  output logic [NVP_CPORTS-1:0][2:0]               clear_cause_o,
+  output logic [NVP_CPORTS-1:0][NVP_LANE_W-1:0]    clear_lane_o,
+  output logic                                     squash_valid_o,
 
   // MAC operand handshake
   output logic       mac_fire_o,
@@ -248,7 +264,29 @@ module tb_top
   assign filling_o = u_dut.u_loop.filling_o;
   assign mode_o    = 32'(u_dut.u_loop.mode_o);
 
-  assign freeze_o = u_dut.u_trap.u_ctrl.freeze_o;
+  // Dispatch handshake and clear ports as nvp_top connects them. Faults are timed from these,
+  // never from inside nvp_trap.
+  assign dispatch_valid_o       = u_dut.disp_valid && u_dut.disp_ready;
+  assign dispatch_tag_o         = u_dut.dispatched.tag;
+  assign dispatch_groups_o      = u_dut.dispatched.groups;
+  assign dispatch_may_trap_o    = u_dut.dispatched.may_trap;
+  assign dispatch_unit_o        = u_dut.disp.uop.unit;
+  assign dispatch_func_o        = u_dut.disp.uop.func;
+  assign dispatch_trap_enable_o = u_dut.disp.mode.trap_ovf || u_dut.disp.mode.trap_inv;
+  assign dispatch_rejected_o    = u_dut.disp.uop.rejected;
+  assign dispatch_resumed_o     = u_dut.disp.resume.resumed;
+  assign dispatch_resume_elem_o = u_dut.disp.resume.elem;
+
+  for (genvar port = 0; port < NVP_CPORTS; port++) begin : g_clear
+    assign clear_valid_o[port] = u_dut.clear[port].valid;
+    assign clear_tag_o[port]   = u_dut.clear[port].tag;
+    assign clear_group_o[port] = u_dut.clear[port].group;
+    assign clear_fault_o[port] = u_dut.clear[port].fault;
+    assign clear_cause_o[port] = u_dut.clear[port].cause;
+    assign clear_lane_o[port]  = u_dut.clear[port].lane;
+  end
+
+  assign squash_valid_o = u_dut.squash.valid;
 
   // MAC operand handshake
   assign mac_fire_o = u_dut.u_mac.opnd_valid_i && u_dut.u_mac.opnd_ready_o;

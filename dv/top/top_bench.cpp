@@ -30,7 +30,17 @@ constexpr uint64_t kCommitTimeout = 20000;
 constexpr int kEdgeCount = 16;
 constexpr int kFailureLimit = 20;
 // Tags are {phase, slot}: two phase bits over the 16 window slots
-constexpr uint32_t kTagMask = (1u << 6) - 1;
+constexpr int kTagBits = 6;
+constexpr uint32_t kTagMask = (1u << kTagBits) - 1;
+
+// Clear ports of nvp_lsu, nvp_fma and nvp_perm, and the instructions that are uncleared at
+// dispatch
+constexpr int kClearPorts = 3;
+constexpr uint32_t kAllGroups = 0xFF;
+constexpr uint32_t kUnitFma = 2;
+constexpr uint32_t kUnitPerm = 4;
+constexpr uint32_t kUnitLsu = 5;
+constexpr uint32_t kVmvs = 10;
 
 uint32_t* find_array(const char* scope_name, size_t words) {
   const VerilatedScopeNameMap* scopes = Verilated::threadContextp()->scopeNameMap();
@@ -274,6 +284,8 @@ void TopBench::set_reset(bool asserted) {
     halt_pending_ = false;
     hold_request_ = false;
     dut_->irq_req_i = 0;
+    window_.clear();
+    detection_ = Detection{};
   }
 }
 
@@ -491,10 +503,7 @@ void TopBench::sample() {
     result_idle_cycles_++;
   }
 
-  // The trap controller freezes dispatch in the detection cycle, the only view of when a fault
-  // reaches the horizon
-  if (dut_->freeze_o && !freeze_seen_) freeze_cycle_ = cycle_;
-  freeze_seen_ = dut_->freeze_o;
+  track_window();
 
   // trap entry as the host sees it
   if (dut_->irq_o && (irq_enable_ & 3) && !irq_seen_) {
@@ -519,6 +528,93 @@ void TopBench::sample() {
     mac_.last = cycle_;
     mac_.busy++;
   }
+}
+
+// The window of uncleared instructions as the dispatch and clear reports show it, and the cycle
+// in which a fault becomes the first of the horizon instruction with every lower group cleared.
+// Loads, stores, binary32 instructions with a trap enabled and VMVS are uncleared until each of
+// their groups has cleared. A squash cuts the window back to a trap point with nothing older
+// left uncleared, so it empties ours.
+void TopBench::track_window() {
+  const Vtb_top& top = *dut_;
+
+  // clear reports
+  for (int port = 0; port < kClearPorts; port++) {
+    if (!((top.clear_valid_o >> port) & 1)) continue;
+    const uint32_t tag = (top.clear_tag_o >> (kTagBits * port)) & kTagMask;
+    const uint32_t group = (top.clear_group_o >> (3 * port)) & 7;
+    auto entry = std::find_if(window_.begin(), window_.end(),
+                              [tag](const WindowEntry& held) { return held.tag == tag; });
+    if (entry == window_.end()) continue;
+    if ((top.clear_fault_o >> port) & 1) {
+      if (!entry->fault) {
+        entry->fault = true;
+        entry->fault_cause = (top.clear_cause_o >> (3 * port)) & 7;
+        entry->fault_group = group;
+        entry->fault_lane = (top.clear_lane_o >> (3 * port)) & 7;
+      }
+    } else {
+      entry->cleared |= 1u << group;
+    }
+  }
+  window_.erase(std::remove_if(window_.begin(), window_.end(),
+                               [](const WindowEntry& held) { return held.cleared == kAllGroups; }),
+                window_.end());
+
+  // detection at the horizon
+  if (!window_.empty() && window_.front().fault && !window_.front().detected) {
+    WindowEntry& horizon = window_.front();
+    const uint32_t lower = (1u << horizon.fault_group) - 1;
+    if ((horizon.cleared & lower) == lower) {
+      horizon.detected = true;
+      if (trace_) {
+        std::printf("fault cause %u detected at cycle %llu: tag %u element %u\n",
+                    horizon.fault_cause, static_cast<unsigned long long>(cycle_), horizon.tag,
+                    8 * horizon.fault_group + horizon.fault_lane);
+      }
+      if (!detection_.valid) {
+        detection_.valid = true;
+        detection_.cycle = cycle_;
+        detection_.cause = horizon.fault_cause;
+        detection_.element = 8 * horizon.fault_group + horizon.fault_lane;
+        detection_.tag = horizon.tag;
+      }
+    }
+  }
+
+  if (top.squash_valid_o) window_.clear();
+
+  // dispatch
+  if (!top.dispatch_valid_o) return;
+  const uint32_t tag = top.dispatch_tag_o;
+  const uint32_t groups = top.dispatch_groups_o;
+  const bool uncleared =
+      !top.dispatch_rejected_o && (top.dispatch_unit_o == kUnitLsu ||
+                                   (top.dispatch_unit_o == kUnitFma && top.dispatch_trap_enable_o) ||
+                                   (top.dispatch_unit_o == kUnitPerm && top.dispatch_func_o == kVmvs));
+  if (groups > 0 && !top.dispatch_rejected_o && uncleared != bool(top.dispatch_may_trap_o)) {
+    fail("dispatch of tag " + std::to_string(tag) + " (unit " +
+         std::to_string(top.dispatch_unit_o) + ", function " +
+         std::to_string(top.dispatch_func_o) + ") with may_trap " +
+         std::to_string(top.dispatch_may_trap_o) + ", but it is " +
+         (uncleared ? "uncleared" : "cleared") + " at dispatch");
+  }
+  for (const WindowEntry& held : window_) {
+    if (held.tag == tag) {
+      fail("dispatch of tag " + std::to_string(tag) + " while an older use of it has not cleared");
+    }
+  }
+  if (!uncleared) return;
+
+  WindowEntry entry;
+  entry.tag = tag;
+  entry.cleared = kAllGroups & ~((1u << std::min<uint32_t>(groups, 8)) - 1);
+  // A resumed instruction starts at the group of its resume element
+  if (top.dispatch_resumed_o) {
+    entry.cleared |= (1u << std::min<uint32_t>(top.dispatch_resume_elem_o / 8, 8)) - 1;
+  }
+  entry.cleared &= kAllGroups;
+  if (entry.cleared != kAllGroups) window_.push_back(entry);
 }
 
 void TopBench::check_commit_state() {

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <memory>
 #include <random>
 #include <string>
@@ -62,8 +63,8 @@ struct TrapStats {
   uint64_t measured = 0;
   uint64_t worst = 0;
   uint64_t total_latency = 0;
-  uint64_t fault_measured = 0;   // fault entries, timed from the rise of freeze
-  uint64_t fault_worst = 0;
+  uint64_t fault_measured[4] = {};  // fault entries by cause, timed from detection
+  uint64_t fault_worst[4] = {};
   uint64_t filling = 0;          // trap points while the loop buffer fills
   uint64_t from_buffer = 0;      // trap points in a later pass of a body
   uint64_t total() const {
@@ -71,6 +72,16 @@ struct TrapStats {
     for (uint64_t count : by_cause) sum += count;
     return sum;
   }
+};
+
+// A fault as the unit boundaries show it: reported by its unit at the horizon, with every lower
+// group of its instruction cleared
+struct Detection {
+  bool valid = false;
+  uint64_t cycle = 0;
+  uint32_t cause = 0;
+  uint32_t element = 0;
+  uint32_t tag = 0;
 };
 
 class TopBench {
@@ -187,6 +198,8 @@ class TopBench {
   void check_result_rule(const nvp::Model* start = nullptr);
   void check_irq_status();
   void check_against_reference();
+  void track_window();
+  void check_fault_entry(uint32_t cause, uint32_t element, uint64_t entry);
   void check_trap_point(uint32_t cause, uint32_t element, uint32_t detail, uint32_t position,
                         uint32_t flags, uint32_t scalar);
   void check_stopped_state(const nvp::Committed& want);
@@ -308,8 +321,19 @@ class TopBench {
   bool aborting_ = false;
   bool reset_hit_ = false;
   bool trace_ = false;
-  bool freeze_seen_ = false;
-  uint64_t freeze_cycle_ = 0;
+
+  // uncleared instructions in dispatch order, rebuilt from the dispatch and clear reports
+  struct WindowEntry {
+    uint32_t tag = 0;
+    uint32_t cleared = 0;  // one bit per group, set at and above the group count
+    bool fault = false;
+    uint32_t fault_cause = 0;
+    uint32_t fault_group = 0;
+    uint32_t fault_lane = 0;
+    bool detected = false;
+  };
+  std::deque<WindowEntry> window_;
+  Detection detection_;
   uint64_t traps_at_load_ = 0;
   uint32_t flags_cleared_ = 0;       // FLAGS bits the handler wrote while stopped
   std::vector<std::pair<uint32_t, uint32_t>> trap_log_;

@@ -123,6 +123,9 @@ void TopBench::request_abort() {
                 static_cast<unsigned long long>(commits_), next_command_);
   }
   if (irq_seen_ && cause != nvp::kCauseAbort) {
+    if (cause >= nvp::kCauseProtection && cause <= nvp::kCauseWatchpoint) {
+      check_fault_entry(cause, element, irq_seen_cycle_);
+    }
     check_trap_point(cause, element, (cause_word >> 4) & 7, apb_read(NVP_REG_TRAP_POS), cause_word,
                      apb_read(NVP_REG_TRAP_SCALAR));
     apb_write(NVP_REG_IRQ_STATUS, NVP_IRQ_TRAP | NVP_IRQ_HALT);
@@ -161,6 +164,36 @@ void TopBench::after_abort() {
   last_state_.filling = false;
   results_outstanding_ = 0;
   result_held_ = false;
+  detection_ = Detection{};
+}
+
+// Entry of a protection, binary32 or watchpoint trap, timed from the detection that the window
+// tracking found for exactly this cause and element
+void TopBench::check_fault_entry(uint32_t cause, uint32_t element, uint64_t entry) {
+  const Detection found = detection_;
+  detection_ = Detection{};
+  const std::string what = std::string(cause_name(cause)) + " trap at element " +
+                           std::to_string(element) + ", entered at cycle " +
+                           std::to_string(entry);
+  if (!found.valid) {
+    fail(what + ", with no detection at the unit boundaries");
+    return;
+  }
+  if (found.cause != cause || found.element != element || found.cycle > entry) {
+    fail(what + ", but the detection at the unit boundaries is a " + cause_name(found.cause) +
+         " at element " + std::to_string(found.element) + " in cycle " +
+         std::to_string(found.cycle));
+    return;
+  }
+
+  const uint64_t latency = entry - found.cycle;
+  stats_.fault_measured[cause]++;
+  stats_.fault_worst[cause] = std::max(stats_.fault_worst[cause], latency);
+  if (latency > kEntryLimit) {
+    fail(what + ", took " + std::to_string(latency) + " cycles from its detection in cycle " +
+         std::to_string(found.cycle) + " (tag " + std::to_string(found.tag) + "), limit " +
+         std::to_string(kEntryLimit));
+  }
 }
 
 // The record against the model. For protection, binary32 and watchpoint causes the model
@@ -309,15 +342,10 @@ bool TopBench::handle_trap() {
            " cycles from detection, limit " + std::to_string(kEntryLimit));
     }
   }
-  const bool fault = cause >= nvp::kCauseProtection && cause <= nvp::kCauseWatchpoint;
-  if (fault && freeze_cycle_ <= entry) {
-    const uint64_t latency = entry - freeze_cycle_;
-    stats_.fault_measured++;
-    stats_.fault_worst = std::max(stats_.fault_worst, latency);
-    if (latency > kEntryLimit) {
-      fail(std::string(cause_name(cause)) + " entry took " + std::to_string(latency) +
-           " cycles from the rise of freeze, limit " + std::to_string(kEntryLimit));
-    }
+  if (cause >= nvp::kCauseProtection && cause <= nvp::kCauseWatchpoint) {
+    check_fault_entry(cause, element, entry);
+  } else {
+    detection_ = Detection{};
   }
   if (cause == nvp::kCauseHalt && !halt_pending_) fail("halt trap with no halt requested");
   if (cause == nvp::kCauseInterrupt && !interrupt_pending_) {
@@ -465,27 +493,25 @@ void TopBench::check_against_reference() {
 }
 
 void TopBench::report_traps(const std::string& results_file) {
-  char line[480];
+  auto count = [](uint64_t value) { return static_cast<unsigned long long>(value); };
+  char line[640];
   std::snprintf(line, sizeof line,
                 "%s trap points %llu (protection %llu, binary32 %llu, watchpoint %llu, "
                 "interrupt %llu, halt "
                 "%llu, abort %llu; %llu while the loop buffer fills, %llu from the buffer), entry "
-                "latency worst %llu cycles over %llu interrupts and halts, %llu over %llu faults "
-                "and watchpoints, limit %llu\n",
-                test_.c_str(), static_cast<unsigned long long>(stats_.total()),
-                static_cast<unsigned long long>(stats_.by_cause[1]),
-                static_cast<unsigned long long>(stats_.by_cause[2]),
-                static_cast<unsigned long long>(stats_.by_cause[3]),
-                static_cast<unsigned long long>(stats_.by_cause[4]),
-                static_cast<unsigned long long>(stats_.by_cause[5]),
-                static_cast<unsigned long long>(stats_.by_cause[6]),
-                static_cast<unsigned long long>(stats_.filling),
-                static_cast<unsigned long long>(stats_.from_buffer),
-                static_cast<unsigned long long>(stats_.worst),
-                static_cast<unsigned long long>(stats_.measured),
-                static_cast<unsigned long long>(stats_.fault_worst),
-                static_cast<unsigned long long>(stats_.fault_measured),
-                static_cast<unsigned long long>(kEntryLimit));
+                "latency worst %llu cycles over %llu interrupts and halts, from detection at the "
+                "unit boundaries worst %llu over %llu protection, %llu over %llu binary32 and "
+                "%llu over %llu watchpoint traps, limit %llu\n",
+                test_.c_str(), count(stats_.total()), count(stats_.by_cause[1]),
+                count(stats_.by_cause[2]), count(stats_.by_cause[3]), count(stats_.by_cause[4]),
+                count(stats_.by_cause[5]), count(stats_.by_cause[6]), count(stats_.filling),
+                count(stats_.from_buffer), count(stats_.worst), count(stats_.measured),
+                count(stats_.fault_worst[nvp::kCauseProtection]),
+                count(stats_.fault_measured[nvp::kCauseProtection]),
+                count(stats_.fault_worst[nvp::kCauseBinary32]),
+                count(stats_.fault_measured[nvp::kCauseBinary32]),
+                count(stats_.fault_worst[nvp::kCauseWatchpoint]),
+                count(stats_.fault_measured[nvp::kCauseWatchpoint]), count(kEntryLimit));
   std::fputs(line, stdout);
   if (FILE* file = std::fopen(results_file.c_str(), "a")) {
     std::fputs(line, file);
