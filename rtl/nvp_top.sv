@@ -188,6 +188,7 @@ module nvp_top
   logic                                                                       lsu_busy;
   logic                                                                       lsu_quiet;
   logic                                                                       trap_busy;
+  logic                                                                       vrf_busy;
   logic                                                                       sat_set;
   logic            [                 3:0]                                     fma_flags_set;
   logic                                                                       rot_sat_set;
@@ -217,8 +218,10 @@ module nvp_top
   );
 
   assign arith_busy = mac_busy || fma_busy || rot_busy || perm_busy;
-  assign busy = loop_busy || issue_busy || arith_busy || lsu_busy || trap_busy;
-  assign quiescent = lsu_quiet && !arith_busy && !issue_busy;
+  // A register write granted in the last cycle still waits in the bank
+  // registers of nvp_vrf, and it counts as work in flight until it is written
+  assign busy = loop_busy || issue_busy || arith_busy || lsu_busy || trap_busy || vrf_busy;
+  assign quiescent = lsu_quiet && !arith_busy && !issue_busy && !vrf_busy;
 
   // Dispatch also waits out the drain after an abort, which ends in a restart
   // of nvp_issue
@@ -377,7 +380,8 @@ module nvp_top
       .wrreq_i     (wrreq),
       .wr_data_i   (wr_data),
       .wr_gnt_o    (wr_gnt),
-      .wrdone_o    (wrdone)
+      .wrdone_o    (wrdone),
+      .wr_busy_o   (vrf_busy)
   );
 
   nvp_mac #(

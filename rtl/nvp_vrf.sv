@@ -1,8 +1,8 @@
 // Banked vector register file. Every lane has four two-port banks, and group g
 // of register r sits in bank (r+g) mod 4 at word 2r + g/4, so all lanes share
-// one read arbiter and one write arbiter. Reads are granted per bank by age and
-// collected per unit until the whole group can be handed over, writes are
-// granted per bank by age and reach the RAM in the granting cycle.
+// one read arbiter and one write arbiter. Reads and writes are granted per bank
+// by age and reach the RAM one cycle later from a register stage beside the
+// banks. Read data is collected per unit until the whole group can be handed over.
 `include "nvp_assert.svh"
 
 module nvp_vrf
@@ -35,13 +35,15 @@ module nvp_vrf
     input  nvp_wrreq_t  [NVP_WPORTS-1:0]                  wrreq_i,
     input  logic        [NVP_WPORTS-1:0][Lanes-1:0][31:0] wr_data_i,
     output logic        [NVP_WPORTS-1:0]                  wr_gnt_o,
-    output nvp_wrdone_t [ NVP_BANKS-1:0]                  wrdone_o
+    output nvp_wrdone_t [ NVP_BANKS-1:0]                  wrdone_o,
+    output logic                                          wr_busy_o
 );
 
   localparam int unsigned Opnds = 4;
   localparam int unsigned BankW = $clog2(NVP_BANKS);
   localparam int unsigned Words = Regs * Groups / NVP_BANKS;
   localparam int unsigned WordW = $clog2(Words);
+  localparam int unsigned RegW = $clog2(Regs);
 
   // Only MAC, FMA and the rotator read VS3, and only MAC and FMA read an
   // element operand, so the other collectors leave those out.
@@ -68,6 +70,13 @@ module nvp_vrf
   logic [NVP_BANKS-1:0][WordW-1:0] wr_word;
   logic [NVP_BANKS-1:0][Lanes-1:0] wr_lane_en;
   logic [NVP_BANKS-1:0][Lanes-1:0][31:0] wr_lane_data;
+
+  logic [NVP_BANKS-1:0] rd_en_q;
+  logic [NVP_BANKS-1:0][WordW-1:0] rd_word_q;
+  logic [NVP_BANKS-1:0] wr_en_q;
+  logic [NVP_BANKS-1:0][WordW-1:0] wr_word_q;
+  logic [NVP_BANKS-1:0][Lanes-1:0] wr_lane_en_q;
+  logic [NVP_BANKS-1:0][Lanes-1:0][31:0] wr_data_q;
 
   // Read arbitration
   nvp_vrf_read #(
@@ -130,12 +139,50 @@ module nvp_vrf
       .wrreq_i       (wrreq_i),
       .wr_data_i     (wr_data_i),
       .wr_gnt_o      (wr_gnt_o),
-      .wrdone_o      (wrdone_o),
       .wr_en_o       (wr_en),
       .wr_word_o     (wr_word),
       .wr_lane_en_o  (wr_lane_en),
       .wr_lane_data_o(wr_lane_data)
   );
+
+  // Bank registers
+  // Every macro input comes straight from a flop here, because the macros ask
+  // for up to 0.94 ns of hold and a path from an input port would carry the
+  // hold repair into same-cycle paths. Reads and writes take the same extra
+  // cycle, so the scoreboard's spacing of a read and a write of one word holds
+  // at the banks as it does at the grants. A reset drops a write held here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_en_q <= '0;
+      wr_en_q <= '0;
+      wr_lane_en_q <= '0;
+    end else begin
+      rd_en_q <= rd_en;
+      wr_en_q <= wr_en;
+      wr_lane_en_q <= wr_lane_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_word_q <= rd_word;
+    wr_word_q <= wr_word;
+    wr_data_q <= wr_lane_data;
+  end
+
+  // Write done
+  // The register and group follow from the bank and the word, so the stage
+  // keeps only the word.
+  always_comb begin
+    for (int b = 0; b < NVP_BANKS; b++) begin
+      logic [RegW-1:0] vreg;
+      vreg = wr_word_q[b][WordW-1-:RegW];
+      wrdone_o[b].valid = wr_en_q[b];
+      wrdone_o[b].vreg = NVP_VREG_W'(vreg);
+      wrdone_o[b].group = {wr_word_q[b][WordW-RegW-1:0], BankW'(BankW'(b) - vreg[BankW-1:0])};
+    end
+  end
+
+  assign wr_busy_o = |wr_en_q;
 
   // Banks
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
@@ -146,22 +193,22 @@ module nvp_vrf
       ) u_ram (
           .clk_i    (clk_i),
           .rst_ni   (rst_ni),
-          .rd_en_i  (rd_en[b]),
-          .rd_addr_i(rd_word[b]),
+          .rd_en_i  (rd_en_q[b]),
+          .rd_addr_i(rd_word_q[b]),
           .rd_data_o(rd_data[b][l]),
-          .wr_en_i  (wr_lane_en[b][l]),
-          .wr_addr_i(wr_word[b]),
-          .wr_data_i(wr_lane_data[b][l])
+          .wr_en_i  (wr_lane_en_q[b][l]),
+          .wr_addr_i(wr_word_q[b]),
+          .wr_data_i(wr_data_q[b][l])
       );
     end
   end
 
   // Checks
   // The scoreboard never lets a group be read and written in one cycle. The
-  // banks have no conflict handling, so we check it here at bank level,
-  // whatever the write mask.
+  // banks have no conflict handling, so we check it here on the bank
+  // registers, whatever the write mask.
   for (genvar b = 0; b < NVP_BANKS; b++) begin : g_bank_check
-    `NVP_ASSERT(SameWordReadWrite, !(rd_en[b] && wr_en[b] && (rd_word[b] == wr_word[b])))
+    `NVP_ASSERT(SameWordReadWrite, !(rd_en_q[b] && wr_en_q[b] && (rd_word_q[b] == wr_word_q[b])))
     `NVP_ASSERT_KNOWN(WriteDoneKnown, wrdone_o[b].valid)
   end
 

@@ -1,8 +1,9 @@
-// Operand collector of one functional unit. Read data comes back from the
-// banks one cycle after each grant and is written into the entry that the
-// request took at its first grant. The entry is handed to the unit once the
-// last operand has landed, and we keep two entries so that a unit that takes
-// every group still gets one group per cycle.
+// Operand collector of one functional unit. Read data leaves the banks two
+// cycles after each grant, one for the bank registers and one for the RAM, and
+// is written into the entry that the request took at its first grant. The
+// entry is handed to the unit once the last operand has landed, and we keep
+// three entries so that a unit that takes every group still gets one group per
+// cycle.
 `include "nvp_assert.svh"
 
 module nvp_vrf_collect
@@ -42,27 +43,36 @@ module nvp_vrf_collect
     output logic       [ 1:0]                  held_o
 );
 
-  localparam int unsigned Depth = 2;
+  localparam int unsigned Depth = 3;
   localparam int unsigned Elem = Opnds - 1;
 
   typedef logic [$clog2(Depth)-1:0] entry_t;
   typedef logic [$clog2(Depth+1)-1:0] count_t;
   typedef logic [BankW-1:0] bank_t;
 
+  function automatic entry_t next_entry(entry_t entry);
+    return (entry == entry_t'(Depth - 1)) ? '0 : entry + 1'b1;
+  endfunction
+
   count_t count_q;
   entry_t fill_q;
   entry_t head_q;
   logic [Depth-1:0] full_q;
+  logic [Depth-1:0] killed_q;
 
+  // reads at the bank registers, then landing
+  logic [Sources-1:0] read_q;
+  bank_t [Sources-1:0] read_bank_q;
+  entry_t read_entry_q;
+  logic read_seal_q;
   logic [Sources-1:0] land_q;
   bank_t [Sources-1:0] land_bank_q;
   entry_t land_entry_q;
   logic seal_q;
-  entry_t seal_entry_q;
-  logic [Depth-1:0] killed_q;
 
   nvp_group_t grp_in;
   nvp_group_t [Depth-1:0] grp_q;
+  logic [Sources-1:0][Lanes-1:0][31:0] landing;
   logic [Depth-1:0][Sources-1:0][Lanes-1:0][31:0] data_q;
 
   logic pop;
@@ -70,33 +80,31 @@ module nvp_vrf_collect
 
   // Entry bookkeeping
   // A pop frees its entry at the clock edge, and read data granted in this
-  // cycle lands only after that edge, so the popped entry counts as free now.
-  // This puts opnd_ready_i on the path to the grant.
-  // Squashed entries stay in order behind the kept ones and leave unseen
+  // cycle lands two edges later, so the popped entry counts as free now. This
+  // puts opnd_ready_i on the path to the grant. Squashed entries stay in order
+  // behind the kept ones and leave unseen.
   assign pop = opnd_valid_o && opnd_ready_i;
   assign drop = full_q[head_q] && killed_q[head_q];
   assign space_o = (count_q < count_t'(Depth)) || pop || drop;
 
   // A request withdrawn after some of its grants gives its entry back, and
-  // whatever of it lands is overwritten by the next request.
+  // whatever of it lands is overwritten by the next request, whose own reads
+  // land at least two cycles later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
       fill_q <= '0;
       head_q <= '0;
       full_q <= '0;
-      land_entry_q <= '0;
-      seal_q <= 1'b0;
-      seal_entry_q <= '0;
       killed_q <= '0;
     end else begin
       count_q <= count_q + count_t'(start_i) - count_t'(pop || drop) - count_t'(cancel_i);
       if (issued_i) begin
-        fill_q <= fill_q + 1'b1;
+        fill_q <= next_entry(fill_q);
         killed_q[fill_q] <= 1'b0;
       end
       if (pop || drop) begin
-        head_q <= head_q + 1'b1;
+        head_q <= next_entry(head_q);
         full_q[head_q] <= 1'b0;
       end
       if (squash_i.valid) begin
@@ -106,30 +114,40 @@ module nvp_vrf_collect
           end
         end
       end
-
-      land_entry_q <= fill_q;
-      seal_q <= issued_i;
-      seal_entry_q <= fill_q;
       if (seal_q) begin
-        full_q[seal_entry_q] <= 1'b1;
+        full_q[land_entry_q] <= 1'b1;
       end
     end
   end
 
-  // Operands landing next cycle and their banks. An instruction that reads
+  // Reads in flight, with their banks and entry. An instruction that reads
   // an element operand has no VS2 operand, so the element's whole bank row
-  // lands in the VS2 place and the lane is picked on the way out.
+  // lands in the VS2 place and the lane is picked on the way out. The entry
+  // is sealed in the cycle its last read lands.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_q <= '0;
+      read_bank_q <= '0;
+      read_entry_q <= '0;
+      read_seal_q <= 1'b0;
       land_q <= '0;
       land_bank_q <= '0;
+      land_entry_q <= '0;
+      seal_q <= 1'b0;
     end else begin
-      land_q <= grant_i[Sources-1:0];
-      land_bank_q <= bank_i[Sources-1:0];
+      read_q <= grant_i[Sources-1:0];
+      read_bank_q <= bank_i[Sources-1:0];
       if (HasElem && grant_i[Elem]) begin
-        land_q[1] <= 1'b1;
-        land_bank_q[1] <= bank_i[Elem];
+        read_q[1] <= 1'b1;
+        read_bank_q[1] <= bank_i[Elem];
       end
+      read_entry_q <= fill_q;
+      read_seal_q <= issued_i;
+
+      land_q <= read_q;
+      land_bank_q <= read_bank_q;
+      land_entry_q <= read_entry_q;
+      seal_q <= read_seal_q;
     end
   end
 
@@ -137,6 +155,13 @@ module nvp_vrf_collect
   always_comb begin
     grp_in = grp_i;
     grp_in.disp = nvp_unit_view(Unit, grp_i.disp);
+  end
+
+  // One bank select per operand place, shared by the entries
+  always_comb begin
+    for (int k = 0; k < Sources; k++) begin
+      landing[k] = bank_data_i[land_bank_q[k]];
+    end
   end
 
   // Landing read data
@@ -151,7 +176,7 @@ module nvp_vrf_collect
     end
     for (int k = 0; k < Sources; k++) begin
       if (land_q[k]) begin
-        data_q[land_entry_q][k] <= bank_data_i[land_bank_q[k]];
+        data_q[land_entry_q][k] <= landing[k];
       end
     end
   end
@@ -193,9 +218,10 @@ module nvp_vrf_collect
 
   // Checks
   `NVP_ASSERT(NoOverflow, !start_i || space_o)
-  `NVP_ASSERT(CountRange, count_q <= count_t'(Depth))
+  `NVP_ASSERT(PopHeld, !(pop || drop) || count_q != '0)
   `NVP_ASSERT(LandOpenEntry, !(|land_q) || !full_q[land_entry_q])
-  `NVP_ASSERT(SealOpenEntry, !seal_q || !full_q[seal_entry_q])
+  `NVP_ASSERT(SealOpenEntry, !seal_q || !full_q[land_entry_q])
+  `NVP_ASSERT(EntryInRange, int'(fill_q) < Depth && int'(head_q) < Depth)
   `NVP_ASSERT(NoIssueOnSquash, !(squash_i.valid && (issued_i || start_i)))
   `NVP_ASSERT(SourcesInSet, Sources == Elem || !grant_i[Elem-1])
   `NVP_ASSERT(ElementInSet, HasElem || !grant_i[Elem])

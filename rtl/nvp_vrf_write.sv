@@ -1,7 +1,8 @@
 // Write arbiter of the register file. Each bank takes one group write per
-// cycle from the oldest requesting port, and the grant is given in the same
-// cycle the write reaches the RAM. Lanes outside the request mask keep their
-// old contents.
+// cycle from the oldest requesting port. The grant goes back to the port in the
+// same cycle, and the granted write leaves here for the bank registers in
+// nvp_vrf, which hand it to the RAM in the next cycle. Lanes outside the
+// request mask keep their old contents.
 `include "nvp_assert.svh"
 
 module nvp_vrf_write
@@ -20,7 +21,6 @@ module nvp_vrf_write
     input  nvp_wrreq_t  [NVP_WPORTS-1:0]                  wrreq_i,
     input  logic        [NVP_WPORTS-1:0][Lanes-1:0][31:0] wr_data_i,
     output logic        [NVP_WPORTS-1:0]                  wr_gnt_o,
-    output nvp_wrdone_t [ NVP_BANKS-1:0]                  wrdone_o,
 
     output logic [NVP_BANKS-1:0]                  wr_en_o,
     output logic [NVP_BANKS-1:0][WordW-1:0]       wr_word_o,
@@ -79,16 +79,12 @@ module nvp_vrf_write
       wr_word_o[b] = '0;
       wr_lane_en_o[b] = '0;
       wr_lane_data_o[b] = '0;
-      wrdone_o[b] = '0;
       for (int p = 0; p < NVP_WPORTS; p++) begin
         if (win[b][p]) begin
           wr_gnt_o[p] = 1'b1;
           wr_word_o[b] |= {wrreq_i[p].vreg[RegW-1:0], wrreq_i[p].group[NVP_GROUP_W-1:BankW]};
           wr_lane_en_o[b] |= wrreq_i[p].mask[Lanes-1:0];
           wr_lane_data_o[b] |= wr_data_i[p];
-          wrdone_o[b].valid = 1'b1;
-          wrdone_o[b].vreg |= wrreq_i[p].vreg;
-          wrdone_o[b].group |= wrreq_i[p].group;
         end
       end
     end
