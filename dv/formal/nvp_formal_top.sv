@@ -92,6 +92,7 @@ module nvp_formal_top
   nvp_tag_t [1:0] elem_tag;
   logic [1:0][31:0] elem_value;
   logic quiescent;
+  logic vrf_busy;
 
   logic [NVP_FUS-1:0] opnd_valid;
   nvp_group_t [NVP_FUS-1:0] opnd_grp;
@@ -224,7 +225,8 @@ module nvp_formal_top
       .wrreq_i     (wrreq),
       .wr_data_i   ('0),
       .wr_gnt_o    (wr_gnt),
-      .wrdone_o    (wrdone)
+      .wrdone_o    (wrdone),
+      .wr_busy_o   (vrf_busy)
   );
 
   for (genvar k = 0; k < 2; k++) begin : g_elem_read
@@ -352,7 +354,7 @@ module nvp_formal_top
   assign clear[NVP_CP_PERM] = unit_clear[NVP_FU_PERM];
 
   assign lsu_quiet = unit_empty[NVP_FU_LSU];
-  assign quiescent = &unit_empty && !issue_busy;
+  assign quiescent = &unit_empty && !issue_busy && !vrf_busy;
 
   // Ghost records
   // A record lives from dispatch until every group it still has has cleared
@@ -685,6 +687,14 @@ module nvp_formal_top
     // A granted read never finds an older instruction that still owes the group
     ReadAfterWrite :
     assert property (@(posedge clk_i) !rst_n || !read_en[b] || !read_bad[b]);
+  end
+
+  // Reads and writes reach the banks one cycle after their grants, so the
+  // spacing that ReadAfterWrite checks at the grants holds at the banks too
+  for (genvar b = 0; b < NVP_BANKS; b++) begin : g_bank_check
+    BankReadWrite :
+    assert property (@(posedge clk_i) !rst_n || !(u_vrf.rd_en_q[b] && u_vrf.wr_en_q[b] &&
+        u_vrf.rd_word_q[b] == u_vrf.wr_word_q[b]));
   end
 
   // Every operand of an offered request is already written. ReadAfterWrite
@@ -1022,7 +1032,8 @@ module nvp_formal_top
   endfunction
 
   for (genvar f = 0; f < NVP_FUS; f++) begin : g_place_check
-    localparam int unsigned Entries = 2;
+    localparam int unsigned Entries = 3;
+    localparam int unsigned EntryW = $clog2(Entries);
     localparam int unsigned Jobs = Depth;
 
     // issue queue
@@ -1068,13 +1079,17 @@ module nvp_formal_top
     assert property (@(posedge clk_i) !rst_n || queue_ok);
 
     // collector
+    // An issued entry waits one cycle with its reads at the bank registers
+    // (read_seal_q), is sealed in the next (seal_q) and is full after that.
     logic [1:0] collect_count;
-    logic collect_fill;
-    logic collect_head;
+    logic [EntryW-1:0] collect_fill;
+    logic [EntryW-1:0] collect_head;
     logic [Entries-1:0] collect_full;
     logic [Entries-1:0] collect_killed;
+    logic collect_read_seal;
+    logic [EntryW-1:0] collect_read_entry;
     logic collect_seal;
-    logic collect_seal_entry;
+    logic [EntryW-1:0] collect_seal_entry;
     nvp_group_t [Entries-1:0] collect_grp;
     logic read_started;
     logic [Entries-1:0] occupied;
@@ -1086,8 +1101,10 @@ module nvp_formal_top
     assign collect_head = u_vrf.g_unit[f].u_collect.head_q;
     assign collect_full = u_vrf.g_unit[f].u_collect.full_q;
     assign collect_killed = u_vrf.g_unit[f].u_collect.killed_q;
+    assign collect_read_seal = u_vrf.g_unit[f].u_collect.read_seal_q;
+    assign collect_read_entry = u_vrf.g_unit[f].u_collect.read_entry_q;
     assign collect_seal = u_vrf.g_unit[f].u_collect.seal_q;
-    assign collect_seal_entry = u_vrf.g_unit[f].u_collect.seal_entry_q;
+    assign collect_seal_entry = u_vrf.g_unit[f].u_collect.land_entry_q;
     assign collect_grp = u_vrf.g_unit[f].u_collect.grp_q;
     assign read_started = u_vrf.u_read.done_q[f] != '0;
 
@@ -1101,7 +1118,8 @@ module nvp_formal_top
       logic fresh;
       logic same_view;
 
-      assign occupied[e] = collect_full[e] || (collect_seal && collect_seal_entry == 1'(e));
+      assign occupied[e] = collect_full[e] || (collect_seal && collect_seal_entry == EntryW'(e)) ||
+          (collect_read_seal && collect_read_entry == EntryW'(e));
       assign tag = collect_grp[e].tag;
       assign group = GroupW'(collect_grp[e].group);
       assign slot = tag[SlotW-1:0];
@@ -1114,25 +1132,42 @@ module nvp_formal_top
       assign entry_match[e] = known && fresh && same_view;
     end
 
-    assign occupied_count = 2'(occupied[0]) + 2'(occupied[1]);
+    assign occupied_count = 2'(occupied[0]) + 2'(occupied[1]) + 2'(occupied[2]);
+
+    // Entry i places after e, around the ring
+    function automatic logic [EntryW-1:0] ring(logic [EntryW-1:0] e, int unsigned i);
+      return EntryW'((int'(e) + i) % Entries);
+    endfunction
 
     always_comb begin
-      collect_ok = collect_count == occupied_count + 2'(read_started) &&
-          collect_count <= 2'(Entries) &&
-          collect_fill == collect_head + 1'(occupied_count) &&
-          (occupied_count != 2'd1 || occupied[collect_head]) &&
+      collect_ok = int'(collect_count) == int'(occupied_count) + int'(read_started) &&
+          int'(collect_count) <= Entries && int'(collect_fill) < Entries &&
+          int'(collect_head) < Entries &&
+          collect_fill == ring(collect_head, int'(occupied_count)) &&
+          (!collect_read_seal || (!collect_full[collect_read_entry] &&
+                                  ring(collect_read_entry, 1) == collect_fill)) &&
           (!collect_seal || (!collect_full[collect_seal_entry] &&
-                             collect_seal_entry == collect_fill - 1'b1)) &&
+                             ring(collect_seal_entry, 1 + int'(collect_read_seal)) ==
+                                 collect_fill)) &&
           (Traps || collect_killed == '0);
+      // the occupied entries run from the head
+      for (int i = 0; i < Entries; i++) begin
+        if (occupied[ring(collect_head, i)] != (i < int'(occupied_count))) collect_ok = 1'b0;
+      end
       if ((occupied & ~collect_killed & ~entry_match) != '0) collect_ok = 1'b0;
-      // killed entries leave unseen, so only a pair of live ones is ordered
-      if (occupied_count == 2'd2 && collect_killed == '0 && !(group_before(
-              collect_grp[collect_head].tag,
-              collect_grp[collect_head].group,
-              collect_grp[!collect_head].tag,
-              collect_grp[!collect_head].group
-          ))) begin
-        collect_ok = 1'b0;
+      // killed entries leave unseen, so only live ones are ordered
+      for (int i = 0; i < Entries; i++) begin
+        for (int k = i + 1; k < Entries; k++) begin
+          if (k < int'(occupied_count) && !collect_killed[ring(collect_head, i)] &&
+              !collect_killed[ring(collect_head, k)] && !group_before(
+                  collect_grp[ring(collect_head, i)].tag,
+                  collect_grp[ring(collect_head, i)].group,
+                  collect_grp[ring(collect_head, k)].tag,
+                  collect_grp[ring(collect_head, k)].group
+              )) begin
+            collect_ok = 1'b0;
+          end
+        end
       end
     end
 
@@ -1232,8 +1267,10 @@ module nvp_formal_top
           end
         end
       end
-      placed = 6'(job_count) + 6'(occupied[0] && !collect_killed[0]) +
-          6'(occupied[1] && !collect_killed[1]);
+      placed = 6'(job_count);
+      for (int c = 0; c < Entries; c++) begin
+        placed += 6'(occupied[c] && !collect_killed[c]);
+      end
     end
 
     // The next group the issue queue offers comes after every placed group

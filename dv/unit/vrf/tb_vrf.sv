@@ -70,12 +70,19 @@ module tb_vrf;
       .wrdone_o    (wrdone_o)
   );
 
-  // Bank ports and backdoor
+  // Read grants, bank ports and backdoor. The read grants are taken from the
+  // arbiter, because the bank ports show them only one cycle later.
+  logic [Banks-1:0] grant_rd_en;
+  logic [Banks-1:0][5:0] grant_rd_word;
   logic [Lanes-1:0][Banks-1:0] ram_rd_en;
   logic [Lanes-1:0][Banks-1:0][5:0] ram_rd_addr;
   logic [Lanes-1:0][Banks-1:0] ram_wr_en;
   logic [Lanes-1:0][Banks-1:0][5:0] ram_wr_addr;
+  logic [Lanes-1:0][Banks-1:0][31:0] ram_wr_data;
   logic [31:0] backdoor[Lanes][Banks][Words];
+
+  assign grant_rd_en   = dut.u_read.rd_en_o;
+  assign grant_rd_word = dut.u_read.rd_word_o;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_peek_lane
     for (genvar b = 0; b < Banks; b++) begin : g_peek_bank
@@ -83,6 +90,7 @@ module tb_vrf;
       assign ram_rd_addr[l][b] = dut.g_lane[l].g_bank[b].u_ram.rd_addr_i;
       assign ram_wr_en[l][b]   = dut.g_lane[l].g_bank[b].u_ram.wr_en_i;
       assign ram_wr_addr[l][b] = dut.g_lane[l].g_bank[b].u_ram.wr_addr_i;
+      assign ram_wr_data[l][b] = dut.g_lane[l].g_bank[b].u_ram.wr_data_i;
       for (genvar w = 0; w < Words; w++) begin : g_peek_word
         assign backdoor[l][b][w] = dut.g_lane[l].g_bank[b].u_ram.mem_q[w];
       end
@@ -148,6 +156,11 @@ module tb_vrf;
   nvp_wrreq_t wr_req[NVP_WPORTS];
   logic [Lanes-1:0][31:0] wr_data[NVP_WPORTS];
   int wr_wait[NVP_WPORTS];
+
+  // Grants of the last cycle, which reach the banks in this one
+  nvp_wrreq_t bank_write[Banks];
+  logic [Lanes-1:0][31:0] bank_write_data[Banks];
+  int bank_read_word[Banks];
 
   bit held_valid[NVP_FUS];
   nvp_group_t held_grp[NVP_FUS];
@@ -474,6 +487,12 @@ module tb_vrf;
       if (wr_req[p].valid) reserved[wr_req[p].vreg][wr_req[p].group] = 1'b0;
       wr_req[p] = '0;
     end
+    // A reset drops the writes granted in the last cycle, and with them any
+    // reads still on their way to the banks
+    for (int b = 0; b < Banks; b++) begin
+      bank_write[b] = '0;
+      bank_read_word[b] = -1;
+    end
     rdreq_i = '0;
     wrreq_i = '0;
   endfunction
@@ -507,9 +526,38 @@ module tb_vrf;
     if (chance(25) && !tag_held(base)) base++;
   endfunction
 
-  // Write side: the oldest request per bank is granted in its cycle
+  // Write side: the oldest request per bank is granted in its cycle. The write
+  // reaches the bank in the next cycle, with its lanes, word and data, and
+  // wrdone_o reports it there. The model takes it in that cycle too.
   function automatic void check_writes();
     logic [NVP_WPORTS-1:0] expected;
+    for (int b = 0; b < Banks; b++) begin
+      nvp_wrreq_t w;
+      w = bank_write[b];
+      if (wrdone_o[b].valid !== w.valid ||
+          (w.valid && (wrdone_o[b].vreg !== w.vreg || wrdone_o[b].group !== w.group))) begin
+        fail($sformatf("wrdone of bank %0d: %0b v%0d group %0d, expected %0b v%0d group %0d", b,
+                       wrdone_o[b].valid, wrdone_o[b].vreg, wrdone_o[b].group, w.valid, w.vreg,
+                       w.group));
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        if (ram_wr_en[l][b] !== (w.valid && w.mask[l])) begin
+          fail($sformatf("lane %0d bank %0d write enable %b one cycle after the grant", l, b,
+                         ram_wr_en[l][b]));
+        end
+        if (w.valid && w.mask[l]) begin
+          if (ram_wr_addr[l][b] !== 6'(word_of(w.vreg, w.group)) ||
+              ram_wr_data[l][b] !== bank_write_data[b][l]) begin
+            fail($sformatf("lane %0d bank %0d writes %h to word %0d, expected %h to word %0d", l,
+                           b, ram_wr_data[l][b], ram_wr_addr[l][b], bank_write_data[b][l],
+                           word_of(w.vreg, w.group)));
+          end
+          model[w.vreg][w.group][l] = bank_write_data[b][l];
+        end
+      end
+      bank_write[b] = '0;
+    end
+
     expected = '0;
     for (int b = 0; b < Banks; b++) begin
       int winner;
@@ -525,12 +573,8 @@ module tb_vrf;
       if (requests > 1) cover_write_contended++;
       if (winner >= 0) begin
         expected[winner] = 1'b1;
-        if (!wrdone_o[b].valid || wrdone_o[b].vreg != wr_req[winner].vreg ||
-            wrdone_o[b].group != wr_req[winner].group) begin
-          fail($sformatf("wrdone of bank %0d wrong", b));
-        end
-      end else if (wrdone_o[b].valid) begin
-        fail($sformatf("wrdone of bank %0d without a write", b));
+        bank_write[b] = wr_req[winner];
+        bank_write_data[b] = wr_data[winner];
       end
     end
     if (wr_gnt_o !== expected) begin
@@ -540,15 +584,8 @@ module tb_vrf;
 
     for (int p = 0; p < NVP_WPORTS; p++) begin
       if (wr_gnt_o[p]) begin
-        int vreg;
-        int group;
-        vreg  = wr_req[p].vreg;
-        group = wr_req[p].group;
         if (wr_req[p].mask != '1) cover_write_masked++;
-        for (int l = 0; l < Lanes; l++) begin
-          if (wr_req[p].mask[l]) model[vreg][group][l] = wr_data[p][l];
-        end
-        reserved[vreg][group] = 1'b0;
+        reserved[wr_req[p].vreg][wr_req[p].group] = 1'b0;
         if (mode == ModePreload) preload_done++;
         wr_req[p] = '0;
       end else if (wr_req[p].valid && ++wr_wait[p] > MaxWait) begin
@@ -560,7 +597,8 @@ module tb_vrf;
   // Read side: every bank read belongs to the first waiting operand of some
   // request in that bank, and none of the requests that surely have room is
   // older. A request surely has room when it already has grants or its unit
-  // holds no group.
+  // holds no group. Each granted read reaches its bank in the next cycle, in
+  // every lane.
   function automatic void check_reads();
     bit room[NVP_FUS];
     bit granted[NVP_FUS];
@@ -571,9 +609,10 @@ module tb_vrf;
 
     for (int l = 0; l < Lanes; l++) begin
       for (int b = 0; b < Banks; b++) begin
-        if (ram_rd_en[l][b] !== ram_rd_en[0][b] ||
-            (ram_rd_en[0][b] && ram_rd_addr[l][b] !== ram_rd_addr[0][b])) begin
-          fail($sformatf("lane %0d reads bank %0d differently from lane 0", l, b));
+        if (ram_rd_en[l][b] !== (bank_read_word[b] >= 0) ||
+            (ram_rd_en[l][b] && ram_rd_addr[l][b] !== 6'(bank_read_word[b]))) begin
+          fail($sformatf("lane %0d bank %0d reads %b word %0d, expected the grant of the last cycle",
+                         l, b, ram_rd_en[l][b], ram_rd_addr[l][b]));
         end
         if (ram_rd_en[l][b] && ram_wr_en[l][b] && ram_rd_addr[l][b] == ram_wr_addr[l][b]) begin
           fail($sformatf("testbench let lane %0d bank %0d read and write one word", l, b));
@@ -599,7 +638,9 @@ module tb_vrf;
       end
       if (sure > 1) cover_contended++;
 
-      if (!ram_rd_en[0][b]) begin
+      bank_read_word[b] = -1;
+      if (grant_rd_en[b] !== 1'b1) begin
+        if (grant_rd_en[b] !== 1'b0) fail($sformatf("bank %0d read grant unknown", b));
         if (sure > 0) fail($sformatf("bank %0d idle while a request waits for it", b));
         continue;
       end
@@ -608,13 +649,16 @@ module tb_vrf;
       for (int f = 0; f < NVP_FUS; f++) begin
         if (first_op[f] >= 0 && word_of(
                 opnd_reg(rd_req[f], first_op[f]), opnd_group(rd_req[f], first_op[f])
-            ) == int'(ram_rd_addr[0][b])) begin
+            ) == int'(grant_rd_word[b])) begin
           owner = f;
         end
       end
       if (owner < 0) begin
-        fail($sformatf("bank %0d reads word %0d that no request waits for", b, ram_rd_addr[0][b]));
+        fail($sformatf("bank %0d reads word %0d that no request waits for", b, grant_rd_word[b]));
       end
+      bank_read_word[b] = word_of(
+          opnd_reg(rd_req[owner], first_op[owner]), opnd_group(rd_req[owner], first_op[owner])
+      );
       for (int h = 0; h < NVP_FUS; h++) begin
         if (h != owner && first_op[h] >= 0 && room[h] && nvp_older(
                 rd_req[h].grp.tag, rd_req[owner].grp.tag
@@ -775,6 +819,9 @@ module tb_vrf;
     for (int p = 0; p < NVP_WPORTS; p++) begin
       if (wr_req[p].valid) return 1'b1;
     end
+    for (int b = 0; b < Banks; b++) begin
+      if (bank_write[b].valid) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -860,6 +907,10 @@ module tb_vrf;
       wr_req[p]  = '0;
       wr_data[p] = '0;
     end
+    for (int b = 0; b < Banks; b++) begin
+      bank_write[b] = '0;
+      bank_read_word[b] = -1;
+    end
     rdreq_i = '0;
     wrreq_i = '0;
     wr_data_i = '0;
@@ -883,7 +934,8 @@ module tb_vrf;
     drain();
     check_backdoor();
 
-    // Reset in the middle of traffic; register contents survive it
+    // Reset in the middle of traffic. Register contents survive it, apart from
+    // the writes it drops from the bank registers.
     run(ModeRandom, 500, 100, 80, 50);
     #2;
     rst_ni = 1'b0;
