@@ -38,3 +38,20 @@ select -assert-any @sync_flops
 select -assert-none w:rst_ni %co1 w:rst_ni %d @sync_flops %d
 select -assert-none @reset_nets %co1:-[ALOAD,ARST,CLR,SET] @reset_nets %d @sync_flops %d
 select -assert-any w:u_reset_sync.* %co1:+[ALOAD,ARST,CLR,SET] w:u_reset_sync.* %d @sync_flops %d
+
+# nvp_vrf alone: every input pin of the bank macros and wrdone_o come from
+# flops of the unit, with no path from an input port. The clock pins are left
+# out, and the macros are the liberty black boxes read before this script.
+delete A:blackbox %n
+read_slang -DSYNTHESIS -DNVP_USE_MACROS -f rtl/nvp.f --top nvp_vrf
+hierarchy -check -top nvp_vrf
+proc
+flatten
+opt_expr -mux_undef
+opt_clean -purge
+select -assert-count 32 t:RM_IHPSG13_2P_64x32_c2
+select -set vrf_stop t:$*dff* t:RM_*
+select -set vrf_pins t:RM_IHPSG13_2P_64x32_c2 %ci1:-RM_IHPSG13_2P_64x32_c2[A_CLK,B_CLK]
+select -assert-any @vrf_pins
+select -assert-none @vrf_pins %ci*:@vrf_stop i:* %i
+select -assert-none o:wrdone_o %ci*:@vrf_stop i:* %i
