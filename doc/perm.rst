@@ -253,9 +253,9 @@ queue entries of the trapping and younger instructions are dropped, and so is
 the operand group offered in the squash cycle if it belongs to one of them.
 
 Groups of a squashed instruction can still be in nvp_vrf's operand collector
-after the squash, and a group issued in the squash cycle is offered two cycles
-later. We therefore keep the squash tag and take and drop every arriving group
-that it would have dropped, until three cycles have passed and no group is
+after the squash, and a group issued in the squash cycle is offered three
+cycles later. We therefore keep the squash tag and take and drop every arriving
+group that it would have dropped, until four cycles have passed and no group is
 offered, which means the collector is empty. This relies on nothing issuing
 between a squash and the resume. ``busy_o`` stays high meanwhile, so
 QUIESCENT waits for it. A clear in flight in the squash cycle is still

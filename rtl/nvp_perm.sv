@@ -62,10 +62,10 @@ module nvp_perm
   localparam int unsigned ElemW = NVP_GROUP_W + LaneW;
   localparam int unsigned IndexW = ElemW + 1;
 
-  // A group issued in the squash cycle reaches us two cycles later. Once
+  // A group issued in the squash cycle reaches us three cycles later. Once
   // that has passed and no group is offered, the operand collector holds no
   // group of a squashed instruction.
-  localparam int unsigned DrainCycles = 3;
+  localparam int unsigned DrainCycles = 4;
 
   typedef logic [CountW-1:0] count_t;
 

@@ -12,9 +12,9 @@ module tb_perm;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned SatLatency = 2;
   localparam int unsigned ReduceLatency = 6;
-  // Stale groups of a squashed instruction reach the unit up to two cycles
+  // Stale groups of a squashed instruction reach the unit up to three cycles
   // after the squash, as they would from the operand collector.
-  localparam int unsigned DrainCycles = 4;
+  localparam int unsigned DrainCycles = 5;
 
   class instr_c;
     int unsigned seq;
@@ -842,7 +842,7 @@ module tb_perm;
       // hand them over, each held until it is taken
       if (!offering) begin
         opnd_valid = 1'b0;
-        if (int'(cycle) - squash_at <= 2 && group_index < cur.groups && chance(70)) begin
+        if (int'(cycle) - squash_at <= 3 && group_index < cur.groups && chance(70)) begin
           offer_group(cur, group_index);
           offering = 1'b1;
         end
