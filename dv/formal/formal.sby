@@ -52,7 +52,7 @@ pdr: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=2 -I . nvp_pkg.sv nvp_ram_2p.sv n
 abort: read_slang -DSYNTHESIS -DNVP_WINDOW_DEPTH=2 -I . nvp_pkg.sv nvp_ram_2p.sv nvp_issue_queue.sv nvp_issue_scoreboard.sv nvp_issue.sv nvp_age_pick.sv nvp_vrf_read.sv nvp_vrf_collect.sv nvp_vrf_write.sv nvp_vrf.sv nvp_trap_commit.sv nvp_trap_ctrl.sv nvp_trap.sv nvp_formal_unit.sv nvp_formal_top.sv --top nvp_formal_top
 prep -top nvp_formal_top
 pdr: chformal -assert -remove c:* c:*DispatchTag* %d
-read: chformal -assert -remove c:* c:*ReadAfterWrite* c:*WriteInOrder* %u %d
+read: chformal -assert -remove c:* c:*ReadAfterWrite* c:*WriteInOrder* %u c:*BankReadWrite* %u %d
 write: chformal -assert -remove c:* c:*WriteOwnGroup* c:*WriteOnce* c:*WriteBehindHorizon* %u %u %d
 squash: chformal -assert -remove c:* c:*HorizonMatches* c:*Squash* c:*NothingLost* c:*IssueOwnGroup* c:*Dispatch* c:*InvariantTail* c:*InvariantCommit* c:*InvariantWindow* c:*InvariantMirror* c:*InvariantStopped* %u %u %u %u %u %u %u %u %u %d
 places: chformal -assert -remove c:* c:*InvariantRecord* c:*InvariantGroupOrder* c:*InvariantReadyBits* c:*InvariantOneWriter* c:*InvariantQueue* c:*InvariantCollector* c:*InvariantUnit* c:*InvariantDone* c:*InvariantInFlight* %u %u %u %u %u %u %u %u %d
