@@ -1448,9 +1448,9 @@ is set on a rising edge of STATUS.IDLE. Leaving reset is not such an edge. A
 sticky bit that is set in the same cycle as a write of 1 clears it stays set.
 IRQ_STATUS.ERROR is set whenever an ERROR bit is set.
 
-A group's sticky flags reach FLAGS two cycles after the group is written into
-the register file. For a rotator instruction, which writes two registers, the
-count starts at the later of the two writes. An APB read of FLAGS whose access
+A group's sticky flags reach FLAGS in the cycle after the group is written into
+the register file. For a rotator instruction, which writes two registers, that
+is the cycle after the later of the two writes. An APB read of FLAGS whose access
 phase is that cycle or later returns them. STATUS.QUIESCENT and STATUS.IDLE
 are never reported while a flag is still on its way, so a read of FLAGS after a
 read of STATUS that shows either bit returns the flags of every group written

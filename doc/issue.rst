@@ -51,7 +51,10 @@ when all of the following hold:
    ``rd_vs2``, ``rd_vs3``) and destination (VD when ``wr_vd``, VD+1 mod 32 when
    ``wr_vd1``) are set.
 3. A ready bit set by ``wrdone_i`` counts from the cycle after the write, so a
-   read of that word is granted one cycle after it is written at the earliest.
+   read of that word is granted one cycle after the write reaches the bank at
+   the earliest. nvp_vrf reports a write on ``wrdone_i`` in the cycle it
+   reaches the bank, which is one cycle after its grant (see "Register file",
+   section "Timing").
 
 The destination bits of the group are cleared in the cycle ``rd_issued_i``
 pulses, and a write sets its bit again in the cycle it reaches the bank.

@@ -1364,7 +1364,7 @@ Dispatch            Any instruction decode can produce, with one or two groups:
                     "Dispatch and release", "Trap taking and resume" section
                     "Resume")
 Operand groups      Five units take groups from their collectors in order after
-                    any delay and hold up to two each ("Register file" section
+                    any delay and hold up to three each ("Register file" section
                     "Collectors"). ``lsu_space_i`` is free
 Clears              Every group of a load, a store, a binary32 instruction with
                     a trap enabled and a VMVS clears once, in group order, or
@@ -1383,7 +1383,8 @@ Done                A unit reports done after the effects of the last group
                     ("Issue and commit" section "Dispatch and release")
 Host                Interrupt, HALT, RESUME and ABORT requests in any cycle.
                     ``quiescent_i`` is high when every unit and the window are
-                    empty (interface specification "Requests" and "Abort",
+                    empty and no write waits in the bank registers of nvp_vrf
+                    (interface specification "Requests" and "Abort",
                     "Trap taking and resume" section "Stopped and quiescent")
 =================== ============================================================
 
@@ -1401,6 +1402,8 @@ Property                Meaning
                         older instruction still owes a write of r group g
 ``WriteInOrder``        No write of r group g lands while an older instruction
                         still owes one
+``BankReadWrite``       The bank registers of nvp_vrf never hold a read and a
+                        write of one word in the same cycle
 ``WriteOwnGroup``       A write lands only for a group its instruction has, on VD
                         or VD+1 as the instruction names them
 ``WriteOnce``           Each destination of each group is written at most once
@@ -1466,7 +1469,8 @@ two slots included (it did not yet run at 16).
 Task     Properties                         Mode, depth     Result      Time
 ======== ================================== =============== =========== =======
 pdr      DispatchTag                        abc pdr         proved      17 s
-read     ReadAfterWrite, WriteInOrder       abc bmc3, 11    no failure  178 s
+read     ReadAfterWrite, WriteInOrder,      abc bmc3, 11    no failure  178 s
+         BankReadWrite
 write    WriteOwnGroup, WriteOnce,          abc bmc3, 11    no failure  75 s
          WriteBehindHorizon
 squash   HorizonMatches, SquashUnlanded,    abc bmc3, 12    no failure  160 s
@@ -1483,8 +1487,10 @@ reach    the six covers                     smtbmc yices,   all reached 21 s
                                             cover, 12
 ======== ================================== =============== =========== =======
 
-Every bounded task is deep enough for a squash, a full window, two units on
-one bank, a chain and the first dispatch after a resume. Every task but places
+``BankReadWrite`` came into the read task with the bank registers of nvp_vrf,
+after the run in the table. Every bounded task is deep enough for a squash, a
+full window, two units on one bank, a chain and the first dispatch after a
+resume. Every task but places
 also reaches a tag wrap, which needs depth 11. Every task removes
 ``RequestWritten``, which only ``formal-sim`` and the induction check.
 
@@ -1639,8 +1645,9 @@ Invariant                   Meaning
                             issue
 ``InvariantQueueAfter``     The group a unit queue offers next comes after every
                             group in the unit's collector and stand-in
-``InvariantCollector``      A collector's count is its sealed and sealing
-                            entries plus a request that holds grants, and each
+``InvariantCollector``      A collector's count is its issued entries (full,
+                            being sealed, or with their last reads in the bank
+                            registers) plus a request that holds grants, and each
                             entry holds an issued group of its unit that has not
                             been written, with the record's lanes, last flag and
                             dispatch fields, in program order
@@ -1715,8 +1722,8 @@ Invariant                        Meaning
 ================================ ===============================================
 
 A squash kills collector entries, which then leave without being seen, so
-``InvariantCollector`` checks the program order of two entries only when
-neither is killed. Writing the trap invariants also showed a gap in the
+``InvariantCollector`` checks the program order only between entries that are
+not killed. Writing the trap invariants also showed a gap in the
 traffic. The harness dispatched the first instruction after a resume with the
 resume context but otherwise free, so it could resume an instruction past its
 last lane and leave it a group with no lanes. ``formal-sim`` reaches such

@@ -98,10 +98,13 @@ Stopped and quiescent
 
 While stopped, ``freeze_o`` stays high, so nothing is fetched or dispatched.
 Work older than the trap point keeps landing. STATUS.QUIESCENT comes from
-nvp_top's ``quiescent``: the LSU is quiet, the MAC is idle and the issue window
-is empty, which it becomes as the older instructions report done. The
-binary32, rotator and permute units must add their own busy terms to it when
-they are merged.
+nvp_top's ``quiescent``: the LSU is quiet, the MAC, binary32, rotator and
+permute units are idle, the issue window is empty, which it becomes as the
+older instructions report done, and no register write waits in the bank
+registers of nvp_vrf. A unit reports done one cycle after its last write
+grant, when that write is still in the bank registers, and the window lets
+the instruction go at the end of that cycle. The term of nvp_vrf keeps
+QUIESCENT low even if a unit reported done in the grant cycle itself.
 
 Resume
 ------
