@@ -228,8 +228,8 @@ module nvp_lsu
   logic queues_empty;
   nvp_lsu_rtag_t [NVP_TCM_BANKS-1:0] return_tag;
   logic [NVP_LSU_RETURN_DEPTH-1:0][Lanes-1:0] return_live;
-  logic [NVP_TCM_BANKS-1:0] load_left;
-  nvp_lsu_rtag_t [NVP_TCM_BANKS-1:0] left_tag;
+  logic [NVP_TCM_BANKS-1:0] load_drop;
+  nvp_lsu_rtag_t [NVP_TCM_BANKS-1:0] drop_tag;
 
   nvp_lsu_bankq #(
       .Lanes(Lanes)
@@ -246,8 +246,8 @@ module nvp_lsu
       .free_o      (bank_free),
       .count_next_o(bank_count_next),
       .pop_o       (bank_pop),
-      .load_left_o (load_left),
-      .head_tag_o  (left_tag),
+      .drop_o      (load_drop),
+      .head_tag_o  (drop_tag),
       .empty_o     (queues_empty),
       .tcm_req_o   (tcm_req_o),
       .tcm_we_o    (tcm_we_o),
@@ -273,8 +273,8 @@ module nvp_lsu
       .ret_valid_i  (tcm_rvalid_i),
       .ret_tag_i    (return_tag),
       .ret_data_i   (tcm_rdata_i),
-      .left_i       (load_left),
-      .left_tag_i   (left_tag),
+      .drop_i       (load_drop),
+      .drop_tag_i   (drop_tag),
       .horizon_i    (horizon_i),
       .squash_i     (squash_i),
       .live_o       (return_live),

@@ -4,9 +4,10 @@
 // writes one word per cycle at its tail, so a group that puts several words in
 // one bank, or meets a bank that holds all the words it can, spills them over
 // the next cycles in lane order. Each bank offers its oldest word to the TCM
-// and drops a squashed load word at the head without an access. The return
-// buffer takes one word per lane and half of the banks in a cycle, so banks
-// whose oldest words are reads for one lane may wait.
+// and drops a squashed load word at the head without an access. A granted word
+// reaches its bank in the next cycle and read data comes back in the cycle
+// after that. The return buffer takes one word per lane and half of the banks
+// in a cycle, so banks whose oldest words are reads for one lane may wait.
 `include "nvp_assert.svh"
 
 module nvp_lsu_bankq
@@ -31,7 +32,7 @@ module nvp_lsu_bankq
     output logic          [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] free_o,
     output logic          [NVP_TCM_BANKS-1:0][NVP_LSU_COUNT_W-1:0] count_next_o,
     output logic          [NVP_TCM_BANKS-1:0]                      pop_o,
-    output logic          [NVP_TCM_BANKS-1:0]                      load_left_o,
+    output logic          [NVP_TCM_BANKS-1:0]                      drop_o,
     output nvp_lsu_rtag_t [NVP_TCM_BANKS-1:0]                      head_tag_o,
     output logic                                                   empty_o,
 
@@ -185,8 +186,8 @@ module nvp_lsu_bankq
       tcm_we_o[b] = tcm_req_o[b] && head_req[b].we;
       tcm_row_o[b] = head_req[b].row;
       tcm_wdata_o[b] = head_req[b].payload;
-      pop_o[b] = (tcm_req_o[b] && tcm_gnt_i[b]) || (head_valid[b] && head_dead[b]);
-      load_left_o[b] = pop_o[b] && !head_req[b].we;
+      drop_o[b] = head_valid[b] && head_dead[b];
+      pop_o[b] = (tcm_req_o[b] && tcm_gnt_i[b]) || drop_o[b];
       count_next_o[b] = count_q[b] + enq_need_i[b] - NVP_LSU_COUNT_W'(pop_o[b]);
       free_o[b] = NVP_LSU_COUNT_W'(Depth) - count_q[b];
     end
@@ -212,26 +213,37 @@ module nvp_lsu_bankq
     end
   end
 
-  assign empty_o = (count_q == '0) && !spill;
-
-  // Return tags of reads in flight
+  // Words on their way to the banks. A store word has landed only at the end
+  // of the cycle after its grant, and read data returns one cycle later still.
+  logic [NVP_TCM_BANKS-1:0] write_sent_q;
+  logic [NVP_TCM_BANKS-1:0] read_sent_q;
   logic [NVP_TCM_BANKS-1:0] read_pending_q;
+  nvp_lsu_rtag_t [NVP_TCM_BANKS-1:0] sent_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      write_sent_q   <= '0;
+      read_sent_q    <= '0;
       read_pending_q <= '0;
     end else begin
-      read_pending_q <= tcm_gnt_i & tcm_req_o & ~tcm_we_o;
+      write_sent_q   <= tcm_gnt_i & tcm_req_o & tcm_we_o;
+      read_sent_q    <= tcm_gnt_i & tcm_req_o & ~tcm_we_o;
+      read_pending_q <= read_sent_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < NVP_TCM_BANKS; b++) begin
       if (tcm_req_o[b] && tcm_gnt_i[b] && !tcm_we_o[b]) begin
-        ret_tag_o[b] <= head_tag_o[b];
+        sent_tag_q[b] <= head_tag_o[b];
+      end
+      if (read_sent_q[b]) begin
+        ret_tag_o[b] <= sent_tag_q[b];
       end
     end
   end
+
+  assign empty_o = (count_q == '0) && !spill && write_sent_q == '0;
 
   // The checks sample rst_ni through disable iff, beside the asynchronous
   // resets of the flops, which is intended.

@@ -4,7 +4,8 @@
 // The banks return words in any order, each tagged with its slot and lane, and
 // cross to their lane on one of two ports per lane. The oldest slot writes the
 // register file once all its lanes are in and the horizon allows it, so loads
-// write in program order.
+// write in program order. A slot is kept until each of its words has returned
+// or been dropped, so no read is left in flight to a slot that was given up.
 `include "nvp_assert.svh"
 
 module nvp_lsu_return
@@ -25,9 +26,9 @@ module nvp_lsu_return
     input nvp_lsu_rtag_t [NVP_TCM_BANKS-1:0]       ret_tag_i,
     input logic          [NVP_TCM_BANKS-1:0][31:0] ret_data_i,
 
-    // load words leaving the bank queues, read or dropped
-    input logic          [NVP_TCM_BANKS-1:0] left_i,
-    input nvp_lsu_rtag_t [NVP_TCM_BANKS-1:0] left_tag_i,
+    // squashed load words dropped from the bank queues
+    input logic          [NVP_TCM_BANKS-1:0] drop_i,
+    input nvp_lsu_rtag_t [NVP_TCM_BANKS-1:0] drop_tag_i,
 
     input  nvp_horizon_t                                       horizon_i,
     input  nvp_squash_t                                        squash_i,
@@ -108,12 +109,12 @@ module nvp_lsu_return
   end
 
   // Slot state
-  // A slot stays until every word of its group has left the bank queues,
-  // because the banks look up squashed lanes by slot. A squashed slot then
-  // leaves without a write.
+  // A slot stays until every word of its group has returned or been dropped,
+  // because the banks look up squashed lanes by slot and a squashed lane may
+  // still have a read in flight. A squashed slot then leaves without a write.
   logic head_left;
 
-  assign head_left = &left_q[head_q];
+  assign head_left = &(left_q[head_q] | arrived_q[head_q]);
   assign dead_retire = valid_q[head_q] && dead_q[head_q] && head_left;
   assign retire = (wrreq_o.valid && wr_gnt_i) || dead_retire;
 
@@ -134,8 +135,8 @@ module nvp_lsu_return
         end
       end
       for (int b = 0; b < NVP_TCM_BANKS; b++) begin
-        if (left_i[b]) begin
-          left_q[left_tag_i[b].slot][left_tag_i[b].lane[LaneW-1:0]] <= 1'b1;
+        if (drop_i[b]) begin
+          left_q[drop_tag_i[b].slot][drop_tag_i[b].lane[LaneW-1:0]] <= 1'b1;
         end
       end
       if (squash_i.valid) begin
@@ -209,10 +210,10 @@ module nvp_lsu_return
     `NVP_ASSERT(ReturnOnPort,
                 ret_valid_i[b] |-> $onehot(port_select[b/Half][ret_tag_i[b].lane[LaneW-1:0]]))
   end
-  for (genvar b = 0; b < NVP_TCM_BANKS; b++) begin : g_left_check
-    `NVP_ASSERT(LeaveFromLiveSlot,
-                left_i[b] |-> valid_q[left_tag_i[b].slot] &&
-                                   !left_q[left_tag_i[b].slot][left_tag_i[b].lane[LaneW-1:0]])
+  for (genvar b = 0; b < NVP_TCM_BANKS; b++) begin : g_drop_check
+    `NVP_ASSERT(DropFromLiveSlot,
+                drop_i[b] |-> valid_q[drop_tag_i[b].slot] &&
+                                   !left_q[drop_tag_i[b].slot][drop_tag_i[b].lane[LaneW-1:0]])
   end
   `NVP_ASSERT(NoOverflow, alloc_valid_i |-> alloc_ready_o)
   `NVP_ASSERT(NoAllocOnSquash, squash_i.valid |-> !alloc_valid_i)

@@ -5,6 +5,10 @@
 // one of them down, and at zero in every bank all words of the store, and of
 // everything queued before it, have been taken by the TCM. Stores report done
 // in the order their last groups drained.
+//
+// The TCM writes a word at the end of the cycle after its grant, which is the
+// first cycle in which the count can read zero. Done is registered, so it
+// comes in the cycle after the last word has landed and needs no extra delay.
 `include "nvp_assert.svh"
 
 module nvp_lsu_store_done

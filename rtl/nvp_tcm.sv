@@ -4,11 +4,15 @@
 // with word w in bank w mod 16 at row w / 16. A free-running phase counter
 // gives phase 0 of every four cycles on every bank to the AXI slave, used or
 // not, and the other three to the core, so core timing never depends on DMA.
-// The slave plans each slot in phase 3 and takes its read data in phase 1.
+// Every macro pin comes from a flop of this unit, through the select between
+// the core and the AXI slot at most: a core access is granted a cycle ahead of
+// its phase and held in a register stage, and the slave plans its slot in
+// phase 3 and takes its read data in phase 1.
 `include "nvp_assert.svh"
 
 module nvp_tcm
   import nvp_pkg::*;
+  import nvp_tcm_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -62,12 +66,13 @@ module nvp_tcm
     input  logic                        s_axi_rready_i
 );
 
-  localparam int unsigned Macros = NVP_TCM_BANK_WORDS / NVP_TCM_MACRO_WORDS;
-  localparam int unsigned MacroAddrW = $clog2(NVP_TCM_MACRO_WORDS);
+  localparam int unsigned Macros = NVP_TCM_MACROS;
+  localparam int unsigned MacroAddrW = NVP_TCM_MACRO_W;
+  localparam int unsigned SelectW = NVP_TCM_SELECT_W;
 
   // Bank slot phase
   logic [1:0] phase_q;
-  logic       core_slot;
+  logic       grant_phase;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,11 +82,13 @@ module nvp_tcm
     end
   end
 
-  assign core_slot  = phase_q != 2'd0;
-  assign core_gnt_o = core_slot ? core_req_i : '0;
+  // A granted access reaches its bank in the next cycle, so phase 3, the
+  // cycle ahead of the AXI slot, grants nothing.
+  assign grant_phase = phase_q != 2'd3;
+  assign core_gnt_o  = grant_phase ? core_req_i : '0;
 
   // AXI slave
-  logic [NVP_TCM_BANKS-1:0]                    axi_en;
+  logic [NVP_TCM_BANKS-1:0][       Macros-1:0] axi_en;
   logic [NVP_TCM_BANKS-1:0]                    axi_we;
   logic [NVP_TCM_BANKS-1:0][NVP_TCM_ROW_W-1:0] axi_row;
   logic [NVP_TCM_BANKS-1:0][             31:0] axi_wdata;
@@ -139,32 +146,62 @@ module nvp_tcm
 
   // Banks
   for (genvar b = 0; b < NVP_TCM_BANKS; b++) begin : g_bank
-    logic                           read_q;
-    logic                           macro_q;
-    logic [       Macros-1:0][31:0] macro_rdata;
-    logic                           enable;
-    logic                           write;
-    logic [NVP_TCM_ROW_W-1:0]       row;
-    logic [             31:0]       wdata;
-    logic [             31:0]       wmask;
+    logic                        core_slot_q;
+    logic [    Macros-1:0]       core_en_q;
+    logic                        core_we_q;
+    logic [   SelectW-1:0]       core_macro_q;
+    logic [MacroAddrW-1:0]       core_addr_q;
+    logic [          31:0]       core_wdata_q;
+    logic                        read_q;
+    logic [   SelectW-1:0]       macro_q;
+    logic [    Macros-1:0][31:0] macro_rdata;
+    logic                        write;
+    logic [MacroAddrW-1:0]       addr;
+    logic [          31:0]       wdata;
+    logic [          31:0]       wmask;
 
-    assign enable = core_gnt_o[b] || axi_en[b];
-    assign write = core_slot ? core_we_i[b] : axi_we[b];
-    assign row = core_slot ? core_row_i[b] : axi_row[b];
-    assign wdata = core_slot ? core_wdata_i[b] : axi_wdata[b];
-    assign wmask = core_slot ? '1 : axi_wmask[b];
-
+    // Each bank has its own copy of the slot select, which fans out to about
+    // fifty macro pins. The keep stops synthesis from merging the sixteen
+    // copies back into one flop.
+    (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        read_q  <= 1'b0;
-        macro_q <= 1'b0;
+        core_slot_q <= 1'b0;
       end else begin
-        read_q <= core_gnt_o[b] && !core_we_i[b];
-        if (core_gnt_o[b] && !core_we_i[b]) begin
-          macro_q <= core_row_i[b][NVP_TCM_ROW_W-1];
+        core_slot_q <= grant_phase;
+      end
+    end
+
+    // Core access stage
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        core_en_q <= '0;
+        core_we_q <= 1'b0;
+        read_q    <= 1'b0;
+        macro_q   <= '0;
+      end else begin
+        for (int m = 0; m < Macros; m++) begin
+          core_en_q[m] <= core_gnt_o[b] && (core_row_i[b][NVP_TCM_ROW_W-1-:SelectW] == SelectW'(m));
+        end
+        core_we_q <= core_we_i[b];
+        read_q <= core_en_q != '0 && !core_we_q;
+        if (core_en_q != '0 && !core_we_q) begin
+          macro_q <= core_macro_q;
         end
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      core_macro_q <= core_row_i[b][NVP_TCM_ROW_W-1-:SelectW];
+      core_addr_q  <= core_row_i[b][MacroAddrW-1:0];
+      core_wdata_q <= core_wdata_i[b];
+    end
+
+    // Core or AXI slot
+    assign write = core_slot_q ? core_we_q : axi_we[b];
+    assign addr  = core_slot_q ? core_addr_q : axi_row[b][MacroAddrW-1:0];
+    assign wdata = core_slot_q ? core_wdata_q : axi_wdata[b];
+    assign wmask = core_slot_q ? '1 : axi_wmask[b];
 
     for (genvar m = 0; m < Macros; m++) begin : g_macro
       nvp_ram_1p #(
@@ -173,9 +210,9 @@ module nvp_tcm
       ) u_ram (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .en_i   (enable && (row[NVP_TCM_ROW_W-1] == 1'(m))),
+          .en_i   (core_slot_q ? core_en_q[m] : axi_en[b][m]),
           .we_i   (write),
-          .addr_i (row[MacroAddrW-1:0]),
+          .addr_i (addr),
           .wdata_i(wdata),
           .wmask_i(wmask),
           .rdata_o(macro_rdata[m])
@@ -186,19 +223,21 @@ module nvp_tcm
     assign core_rdata_o[b] = macro_rdata[macro_q];
 
     // The AXI plan holds its row from phase 0 through the capture in phase 1
-    assign axi_rdata[b] = macro_rdata[axi_row[b][NVP_TCM_ROW_W-1]];
+    assign axi_rdata[b] = macro_rdata[axi_row[b][NVP_TCM_ROW_W-1-:SelectW]];
+
+    `NVP_ASSERT(SlotFollowsPhase, core_slot_q == (phase_q != 2'd0))
+    `NVP_ASSERT(CoreStageInCoreSlot, core_en_q != '0 |-> core_slot_q)
   end
 
   // The checks sample rst_ni through disable iff, beside the asynchronous
   // resets of the flops, which is intended.
   /* verilator lint_off SYNCASYNCNET */
-  `NVP_ASSERT(AxiSlotIdle, !core_slot |-> core_gnt_o == '0)
-  `NVP_ASSERT(CoreSlotGrants, core_slot |-> core_gnt_o == core_req_i)
+  `NVP_ASSERT(NoGrantBeforeAxiSlot, !grant_phase |-> core_gnt_o == '0)
+  `NVP_ASSERT(GrantsInOtherPhases, grant_phase |-> core_gnt_o == core_req_i)
   `NVP_ASSERT_KNOWN(RequestKnown, core_req_i)
   `NVP_ASSERT_KNOWN(GrantKnown, core_gnt_o)
-  `NVP_ASSERT(AxiOnlyInSlot, core_slot |-> axi_en == '0)
-  `NVP_COVER(RequestInAxiSlot, !core_slot && core_req_i != '0)
-  `NVP_COVER(AxiBankInSlot, axi_en != '0)
+  `NVP_COVER(RequestBeforeAxiSlot, !grant_phase && core_req_i != '0)
+  `NVP_COVER(AxiBankInSlot, phase_q == 2'd0 && axi_en != '0)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

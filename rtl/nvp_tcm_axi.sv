@@ -5,8 +5,8 @@
 // the side that has priority takes every waiting beat it can, the other side
 // takes the longest run of its waiting beats that needs none of those banks,
 // and priority alternates from slot to slot. The plan is registered, so in
-// phase 0 the banks are driven straight from flops, and read data is taken
-// from the banks in phase 1.
+// phase 0 the banks are driven from flops through selects alone, and read
+// data is taken from the banks in phase 1.
 `include "nvp_assert.svh"
 
 module nvp_tcm_axi
@@ -57,13 +57,13 @@ module nvp_tcm_axi
     output logic                      s_axi_rvalid_o,
     input  logic                      s_axi_rready_i,
 
-    // banks in the AXI slot
-    output logic [NVP_TCM_BANKS-1:0]                    bank_en_o,
-    output logic [NVP_TCM_BANKS-1:0]                    bank_we_o,
-    output logic [NVP_TCM_BANKS-1:0][NVP_TCM_ROW_W-1:0] bank_row_o,
-    output logic [NVP_TCM_BANKS-1:0][             31:0] bank_wdata_o,
-    output logic [NVP_TCM_BANKS-1:0][             31:0] bank_wmask_o,
-    input  logic [NVP_TCM_BANKS-1:0][             31:0] bank_rdata_i
+    // banks in the AXI slot, held from the plan to the next plan
+    output logic [NVP_TCM_BANKS-1:0][NVP_TCM_MACROS-1:0] bank_en_o,
+    output logic [NVP_TCM_BANKS-1:0]                     bank_we_o,
+    output logic [NVP_TCM_BANKS-1:0][ NVP_TCM_ROW_W-1:0] bank_row_o,
+    output logic [NVP_TCM_BANKS-1:0][              31:0] bank_wdata_o,
+    output logic [NVP_TCM_BANKS-1:0][              31:0] bank_wmask_o,
+    input  logic [NVP_TCM_BANKS-1:0][              31:0] bank_rdata_i
 );
 
   localparam int unsigned Beats = NVP_AXI_BEATS;
@@ -109,8 +109,9 @@ module nvp_tcm_axi
   nvp_axi_beat_t [       Beats-1:0]                     read_beat;
   logic          [       Beats-1:0]                     write_valid;
   nvp_axi_beat_t [       Beats-1:0]                     write_beat;
-  logic          [       Beats-1:0][NVP_AXI_DATA_W-1:0] write_data;
-  logic          [       Beats-1:0][NVP_AXI_STRB_W-1:0] write_strb;
+  logic          [       Beats-1:0][NVP_AXI_BEAT_W-1:0] write_entry;
+  logic          [       Beats-1:0][NVP_AXI_DATA_W-1:0] entry_data;
+  logic          [       Beats-1:0][NVP_AXI_STRB_W-1:0] entry_strb;
   logic          [NVP_AXI_BEAT_W:0]                     read_count;
   logic          [NVP_AXI_BEAT_W:0]                     write_count;
   logic                                                 write_all_planned;
@@ -152,12 +153,13 @@ module nvp_tcm_axi
       .bready_i         (s_axi_bready_i),
       .candidate_valid_o(write_valid),
       .candidate_o      (write_beat),
+      .candidate_entry_o(write_entry),
       .plan_i           (plan),
       .plan_count_i     (write_count),
       .all_planned_i    (write_all_planned),
       .slot_i           (slot),
-      .slot_data_o      (write_data),
-      .slot_strb_o      (write_strb)
+      .entry_data_o     (entry_data),
+      .entry_strb_o     (entry_strb)
   );
 
   // Slot plan
@@ -249,21 +251,23 @@ module nvp_tcm_axi
 
   assign write_all_planned = write_take == write_valid;
 
-  // Bank settings for the slot
+  // Bank settings for the slot. A written bank keeps its ring entry one-hot,
+  // so that each flop drives the data and strobe select of one entry alone.
   logic [Banks-1:0]                     read_en_d;
   logic [Banks-1:0]                     write_en_d;
   logic [Banks-1:0][ NVP_TCM_ROW_W-1:0] row_d;
-  logic [Banks-1:0][NVP_AXI_BEAT_W-1:0] source_d;
-  logic [Banks-1:0]                     read_en_q;
+  logic [Banks-1:0][         Beats-1:0] entry_d;
+  logic [Banks-1:0][NVP_TCM_MACROS-1:0] enable_d;
   logic [Banks-1:0]                     write_en_q;
   logic [Banks-1:0][ NVP_TCM_ROW_W-1:0] row_q;
-  logic [Banks-1:0][NVP_AXI_BEAT_W-1:0] source_q;
+  logic [Banks-1:0][         Beats-1:0] entry_q;
+  logic [Banks-1:0][NVP_TCM_MACROS-1:0] enable_q;
 
   always_comb begin
     read_en_d = '0;
     write_en_d = '0;
     row_d = '0;
-    source_d = '0;
+    entry_d = '0;
     for (int b = 0; b < Banks; b++) begin
       for (int i = 0; i < Beats; i++) begin
         if (read_take[i] && read_banks[i][b]) begin
@@ -273,8 +277,12 @@ module nvp_tcm_axi
         if (write_take[i] && write_banks[i][b]) begin
           write_en_d[b] = 1'b1;
           row_d[b] = row_d[b] | write_rows[i];
-          source_d[b] = source_d[b] | NVP_AXI_BEAT_W'(i);
+          entry_d[b][write_entry[i]] = 1'b1;
         end
+      end
+      for (int m = 0; m < NVP_TCM_MACROS; m++) begin
+        enable_d[b][m] = (read_en_d[b] || write_en_d[b]) &&
+            row_d[b][NVP_TCM_ROW_W-1-:NVP_TCM_SELECT_W] == NVP_TCM_SELECT_W'(m);
       end
     end
   end
@@ -282,30 +290,40 @@ module nvp_tcm_axi
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_first_q <= 1'b0;
-      read_en_q <= '0;
       write_en_q <= '0;
       row_q <= '0;
-      source_q <= '0;
+      entry_q <= '0;
+      enable_q <= '0;
     end else if (plan) begin
       write_first_q <= !write_first_q;
-      read_en_q <= read_en_d;
       write_en_q <= write_en_d;
       row_q <= row_d;
-      source_q <= source_d;
+      entry_q <= entry_d;
+      enable_q <= enable_d;
     end
   end
 
-  // Banks in phase 0. Planned write entries are listed oldest first from
-  // the ring head, in the same order as the candidates at the plan.
+  // Banks in phase 0. nvp_tcm passes these on in the slot alone.
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     localparam int unsigned Half = b % 2;
-    logic [3:0] strobes;
+    logic [ 3:0] strobes;
+    logic [31:0] data;
 
-    assign strobes = write_strb[source_q[b]][4*Half+:4];
-    assign bank_en_o[b] = slot && (read_en_q[b] || write_en_q[b]);
+    always_comb begin
+      strobes = '0;
+      data = '0;
+      for (int e = 0; e < Beats; e++) begin
+        if (entry_q[b][e]) begin
+          strobes = strobes | entry_strb[e][4*Half+:4];
+          data = data | entry_data[e][32*Half+:32];
+        end
+      end
+    end
+
+    assign bank_en_o[b] = enable_q[b];
     assign bank_we_o[b] = write_en_q[b];
     assign bank_row_o[b] = row_q[b];
-    assign bank_wdata_o[b] = write_data[source_q[b]][32*Half+:32];
+    assign bank_wdata_o[b] = data;
     for (genvar k = 0; k < 4; k++) begin : g_byte
       assign bank_wmask_o[b][8*k+:8] = {8{strobes[k]}};
     end
@@ -343,7 +361,11 @@ module nvp_tcm_axi
               clk_i, 1'b1)
   `NVP_ASSERT(NoBankInReset, !rst_ni |=> bank_en_o == '0, clk_i, 1'b1)
   `NVP_ASSERT(BankReadOrWrite, (read_en_d & write_en_d) == '0)
-  `NVP_ASSERT(BankOnlyInSlot, bank_en_o != '0 |-> slot)
+  for (genvar b = 0; b < Banks; b++) begin : g_check
+    `NVP_ASSERT(OneEntryPerBank, $onehot0(entry_q[b]))
+    `NVP_ASSERT(EntryOnWrite, write_en_q[b] == (entry_q[b] != '0))
+    `NVP_ASSERT(OneMacroPerBank, $onehot0(enable_q[b]))
+  end
   `NVP_ASSERT(ReadPriorityTakesAll,
               plan && !write_first_q && (read_clash & read_valid) == '0 |-> read_take == read_valid)
   `NVP_COVER(BothInOneSlot, plan && read_count != '0 && write_count != '0)

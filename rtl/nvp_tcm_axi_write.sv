@@ -36,16 +36,17 @@ module nvp_tcm_axi_write
     input  logic                    bready_i,
 
     // slot plan, oldest waiting beat first
-    output logic          [NVP_AXI_BEATS-1:0] candidate_valid_o,
-    output nvp_axi_beat_t [NVP_AXI_BEATS-1:0] candidate_o,
-    input  logic                              plan_i,
-    input  logic          [ NVP_AXI_BEAT_W:0] plan_count_i,
-    input  logic                              all_planned_i,
+    output logic          [NVP_AXI_BEATS-1:0]                     candidate_valid_o,
+    output nvp_axi_beat_t [NVP_AXI_BEATS-1:0]                     candidate_o,
+    output logic          [NVP_AXI_BEATS-1:0][NVP_AXI_BEAT_W-1:0] candidate_entry_o,
+    input  logic                                                  plan_i,
+    input  logic          [ NVP_AXI_BEAT_W:0]                     plan_count_i,
+    input  logic                                                  all_planned_i,
 
-    // planned entries in phase 0, oldest first
+    // ring entries, which the banks write in phase 0
     input  logic                                         slot_i,
-    output logic [NVP_AXI_BEATS-1:0][NVP_AXI_DATA_W-1:0] slot_data_o,
-    output logic [NVP_AXI_BEATS-1:0][NVP_AXI_STRB_W-1:0] slot_strb_o
+    output logic [NVP_AXI_BEATS-1:0][NVP_AXI_DATA_W-1:0] entry_data_o,
+    output logic [NVP_AXI_BEATS-1:0][NVP_AXI_STRB_W-1:0] entry_strb_o
 );
 
   localparam int unsigned Beats = NVP_AXI_BEATS;
@@ -131,15 +132,15 @@ module nvp_tcm_axi_write
 
   for (genvar i = 0; i < Beats; i++) begin : g_candidate
     logic [NVP_AXI_BEAT_W-1:0] position;
-    logic [NVP_AXI_BEAT_W-1:0] slot_position;
 
     assign position = plan_q[NVP_AXI_BEAT_W-1:0] + NVP_AXI_BEAT_W'(i);
-    assign slot_position = head_q[NVP_AXI_BEAT_W-1:0] + NVP_AXI_BEAT_W'(i);
     assign candidate_valid_o[i] = nvp_axi_ptr_t'(i) < waiting;
     assign candidate_o[i] = beat_q[position];
-    assign slot_data_o[i] = data_q[slot_position];
-    assign slot_strb_o[i] = strb_q[slot_position];
+    assign candidate_entry_o[i] = position;
   end
+
+  assign entry_data_o = data_q;
+  assign entry_strb_o = strb_q;
 
   // Response queue. Each burst counts down the entries that were in the ring
   // when its last beat came in, and its B is due at zero.

@@ -8,6 +8,11 @@ package nvp_tcm_pkg;
   localparam int unsigned NVP_AXI_STRB_W = NVP_AXI_DATA_W / 8;
   localparam int unsigned NVP_AXI_DWORD_W = NVP_TCM_ADDR_W - 3;
 
+  // Macros per bank, chosen by the top row bits
+  localparam int unsigned NVP_TCM_MACROS = NVP_TCM_BANK_WORDS / NVP_TCM_MACRO_WORDS;
+  localparam int unsigned NVP_TCM_MACRO_W = $clog2(NVP_TCM_MACRO_WORDS);
+  localparam int unsigned NVP_TCM_SELECT_W = NVP_TCM_ROW_W - NVP_TCM_MACRO_W;
+
   typedef logic [NVP_AXI_BEAT_W:0] nvp_axi_ptr_t;
 
   localparam logic [1:0] NVP_AXI_FIXED = 2'b00;
