@@ -724,7 +724,7 @@ module tb_lsu;
   int unsigned next_seq = 0;
   nvp_tag_t next_tag = '0;
   longint cycle = 0;
-  longint granted_store_words = 0;
+  longint landed_store_words = 0;
   longint done_store_words = 0;
 
   // Work handed in and not yet finished
@@ -734,6 +734,10 @@ module tb_lsu;
   int stuck_groups = 0;
   int settled = 0;
   localparam int unsigned QuietDelay = 4;
+  // Interface specification, section Load and store instructions: a load
+  // group that is never stalled asks for its register write this many cycles
+  // after its operands are taken, and none asks earlier
+  localparam int unsigned LoadLatency = 7;
   // Squashed load words leave each bank queue at one per cycle
   localparam int unsigned SquashQuietDelay = QuietDelay + NVP_LSU_QUEUE_DEPTH;
 
@@ -927,9 +931,16 @@ module tb_lsu;
     end
   end
 
-  // Monitor on the rising edge
+  // Monitor on the rising edge. The TCM grants in phases 0 to 2 of the frame,
+  // a granted word reaches its bank in the next cycle and read data comes in
+  // the cycle after that.
   logic [1:0] phase = '0;
+  longint accept_cycle[bit [$bits(nvp_tag_t)+NVP_GROUP_W-1:0]];
+  longint fastest_load = 1000;
+  logic [Banks-1:0] reads_sent_q = '0;
   logic [Banks-1:0] reads_q = '0;
+  int writes_sent_q = 0;
+  int writes_landing_q = 0;
   nvp_wrreq_t wrreq_q = '0;
   logic [Lanes-1:0][31:0] wr_data_q;
   bit wait_q = 1'b0;
@@ -955,7 +966,10 @@ module tb_lsu;
     if (cycle > MaxCycles) $fatal(1, "watchdog: cycle limit reached");
     if (!rst_ni) begin
       phase = '0;
+      reads_sent_q = '0;
       reads_q = '0;
+      writes_sent_q = 0;
+      writes_landing_q = 0;
       wait_q = 1'b0;
       pending_loads = 0;
       pending_store_words = 0;
@@ -966,9 +980,25 @@ module tb_lsu;
       bit accepted;
       bit outstanding;
 
+      // Store words granted two cycles ago landed at the last edge
+      landed_store_words += writes_landing_q;
+      pending_store_words -= writes_landing_q;
+      writes_landing_q = writes_sent_q;
+      writes_sent_q = 0;
+
       // operands
       accepted = opnd_valid && opnd_ready;
+      if (wrreq.valid && !wait_q && accept_cycle.exists({wrreq.tag, wrreq.group})) begin
+        longint latency;
+        latency = cycle - accept_cycle[{wrreq.tag, wrreq.group}];
+        if (latency < LoadLatency) begin
+          m.fail($sformatf("write of tag %0d group %0d asked for %0d cycles after its operands",
+                           wrreq.tag, wrreq.group, latency));
+        end
+        if (latency < fastest_load) fastest_load = latency;
+      end
       if (opnd_valid && opnd_ready) begin
+        accept_cycle[{opnd_grp.tag, opnd_grp.group}] = cycle;
         opnd_taken = 1'b1;
         takes <= takes + 1;
         if (first_accept < 0) first_accept = cycle;
@@ -1103,28 +1133,28 @@ module tb_lsu;
         end else begin
           in.done_seen = 1'b1;
           done_store_words += in.words;
-          if (granted_store_words < done_store_words) begin
-            m.fail($sformatf("store done tag %0d before its words reached the banks", store_done.tag
-                   ));
+          if (landed_store_words < done_store_words) begin
+            m.fail($sformatf("store done tag %0d before its words landed in the banks",
+                             store_done.tag));
           end
         end
       end
 
       // TCM slot pattern and read return
-      if (phase == 2'd0) begin
-        if (tcm_gnt != '0) m.fail("core granted in the AXI slot");
+      if (phase == 2'd3) begin
+        if (tcm_gnt != '0) m.fail("core granted in the cycle before the AXI slot");
         if (tcm_req != '0) m.cov_axi_slot_wait++;
       end else if (tcm_gnt != tcm_req) begin
-        m.fail("core request not granted in a core slot");
+        m.fail("core request not granted ahead of a core slot");
       end
-      if (tcm_rvalid != reads_q) m.fail("read data valid does not follow the read grant");
-      reads_q = tcm_gnt & ~tcm_we;
+      if (tcm_rvalid != reads_q) m.fail("read data valid does not come two cycles after the grant");
+      reads_q = reads_sent_q;
+      reads_sent_q = tcm_gnt & ~tcm_we;
       for (int b = 0; b < Banks; b++) begin
         int word;
         word = int'(tcm_row[b]) * Banks + b;
         if (tcm_gnt[b] && tcm_we[b]) begin
-          granted_store_words++;
-          pending_store_words--;
+          writes_sent_q++;
           last_write[word] = cycle;
         end
         if (tcm_gnt[b] && !tcm_we[b]) last_read[word] = cycle;
@@ -1482,6 +1512,32 @@ module tb_lsu;
     $display("%s stream: %0d groups accepted in %0d cycles", kind.name(), groups, cycles);
     if (cycles > groups + slack) m.fail($sformatf("%s stream too slow", kind.name()));
     drain(kind.name());
+  endtask
+
+  // A lone load group, started once in each phase of the TCM frame. Its words
+  // wait a cycle only when they reach the TCM in phase 3, so exactly one of
+  // the four takes a cycle more than the specified latency.
+  task automatic load_latency();
+    int counts[longint];
+    steady_stimulus();
+    for (int n = 0; n < 4; n++) begin
+      Instr in;
+      drain("load latency");
+      while (phase != 2'(n)) @(negedge clk_i);
+      fastest_load = 1000;
+      in = m.new_instr(1'b0, NVP_AMODE_UNIT);
+      in.vl = 8;
+      in.x = 32'(32'h4000 + 32 * n);
+      dispatch(in, 1'b1);
+      drain("load latency");
+      counts[fastest_load]++;
+    end
+    foreach (counts[l]) begin
+      $display("lone load group: write asked after %0d cycles in %0d of 4", l, counts[l]);
+    end
+    if (counts.size() != 2 || counts[LoadLatency] != 3 || counts[LoadLatency+1] != 1) begin
+      m.fail("lone load groups do not meet the specified latency");
+    end
   endtask
 
   // Strided streams at their specified rate. Every instruction starts at the
@@ -1862,6 +1918,7 @@ module tb_lsu;
     rst_ni = 1'b1;
     wait_cycles(2);
 
+    load_latency();
     throughput(STREAM_LOAD, 0);
     throughput(STREAM_STORE, 0);
     throughput(STREAM_MIXED, 8);

@@ -573,15 +573,23 @@ module tb_tcm;
     end
   endtask
 
-  // Core traffic on the other three phases, in its own region
+  // Core traffic in its own region. The TCM grants in phases 0 to 2, the
+  // access reaches the bank in the next cycle (phases 1 to 3) and read data
+  // comes in the cycle after that.
   bit core_on = 1'b0;
   int core_percent = 50;
   int core_write_percent = 50;
   longint core_reads_checked = 0;
-  longint last_gap = -1;
+  logic [1:0] frame_phase = '0;
+  logic [Banks-1:0] read_sent = '0;
   logic [Banks-1:0] read_pending = '0;
+  logic [Banks-1:0][31:0] sent_expect;
   logic [Banks-1:0][31:0] read_expect;
+  logic [Banks-1:0] sent_known;
   logic [Banks-1:0] read_known;
+  logic [Banks-1:0] write_sent = '0;
+  int write_word[Banks];
+  logic [Banks-1:0][31:0] write_value;
   int core_row_low = CoreRowLow;
   int core_row_high = Rows;
 
@@ -597,12 +605,23 @@ module tb_tcm;
     return {mem[4*word+3], mem[4*word+2], mem[4*word+1], mem[4*word]};
   endfunction
 
+  // Frame counter of the specification, from the end of reset
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) frame_phase <= '0;
+    else frame_phase <= frame_phase + 1'b1;
+  end
+
   always @(negedge clk_i) begin
     if (!rst_ni) begin
+      // A store still on its way to its bank is dropped by the reset
+      for (int b = 0; b < Banks; b++) begin
+        if (write_sent[b]) for (int k = 0; k < 4; k++) known[4*write_word[b]+k] = 1'b0;
+      end
+      write_sent = '0;
+      read_sent = '0;
       read_pending = '0;
-      last_gap = -1;
     end else begin
-      // Data of last cycle's grants
+      // Data of the reads granted two cycles ago
       for (int b = 0; b < Banks; b++) begin
         if (core_rvalid[b] != read_pending[b]) fail($sformatf("bank %0d read valid %0d", b, core_rvalid[b]));
         if (read_pending[b] && read_known[b] && core_rdata[b] !== read_expect[b]) begin
@@ -610,32 +629,41 @@ module tb_tcm;
         end
         if (read_pending[b] && read_known[b]) core_reads_checked++;
       end
-      read_pending = '0;
+      read_pending = read_sent;
+      read_expect = sent_expect;
+      read_known = sent_known;
+      read_sent = '0;
 
-      // Grants: all or nothing, nothing once every four cycles
-      if (core_req != '0) begin
-        if (core_gnt == '0) begin
-          if (last_gap >= 0 && (cycle - last_gap) % 4 != 0) fail("core slot gap out of step");
-          last_gap = cycle;
-        end else if (core_gnt != core_req) begin
-          fail("core grant differs from request");
-        end else if (last_gap >= 0 && (cycle - last_gap) % 4 == 0) begin
-          fail("core granted in the AXI slot");
+      // Stores granted in the last cycle land at the edge that ends this one,
+      // before any read granted now reaches its bank
+      for (int b = 0; b < Banks; b++) begin
+        if (write_sent[b]) begin
+          {mem[4*write_word[b]+3], mem[4*write_word[b]+2], mem[4*write_word[b]+1],
+           mem[4*write_word[b]]} = write_value[b];
+          for (int k = 0; k < 4; k++) known[4*write_word[b]+k] = 1'b1;
         end
       end
+      write_sent = '0;
 
-      // Accesses take effect at this cycle's rising edge
+      // Grants: every request but in phase 3, the cycle before the AXI slot
+      if (frame_phase == 2'd3) begin
+        if (core_gnt != '0) fail("core granted in the cycle before the AXI slot");
+      end else if (core_gnt != core_req) begin
+        fail("core grant differs from request");
+      end
+
       for (int b = 0; b < Banks; b++) begin
         if (core_gnt[b]) begin
           int word;
           word = word_of(b, int'(core_row[b]));
           if (core_we[b]) begin
-            {mem[4*word+3], mem[4*word+2], mem[4*word+1], mem[4*word]} = core_wdata[b];
-            for (int k = 0; k < 4; k++) known[4*word+k] = 1'b1;
+            write_sent[b] = 1'b1;
+            write_word[b] = word;
+            write_value[b] = core_wdata[b];
           end else begin
-            read_pending[b] = 1'b1;
-            read_known[b] = word_known(word);
-            read_expect[b] = word_value(word);
+            read_sent[b] = 1'b1;
+            sent_known[b] = word_known(word);
+            sent_expect[b] = word_value(word);
           end
         end
       end
@@ -1037,6 +1065,9 @@ module tb_tcm;
     #1;
     core_req = '0;
     @(negedge clk_i);
+    if (core_rvalid[bank]) fail("core read data one cycle after its grant");
+    @(negedge clk_i);
+    if (!core_rvalid[bank]) fail("core read data missing two cycles after its grant");
     after = core_rdata[bank];
     @(posedge clk_i);
     #1;
