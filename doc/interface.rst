@@ -490,6 +490,13 @@ Memory order. Loads and stores of the unit take effect in program order as
 seen by the unit itself. When two elements of one store write the same word,
 the higher element wins. Every word access is atomic.
 
+Latency. When nothing stalls, a load group asks for its register write seven
+cycles after the unit accepts its operands. A word that waits for its bank
+adds its wait, for example one cycle when it reaches the TCM in phase 3 (see
+the service rule below). A store word is written into its bank at the end of
+the cycle after the TCM takes it, and it has landed, for STATUS.QUIESCENT and
+for AXI reads, only from then on.
+
 Load and store rates
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -514,10 +521,13 @@ Room           Each bank has room for eight words, counted from the cycle
 Held words     A bank holds at most four written words. A word that finds its
                bank full stays at the entry, which extends the entry of its
                group by a cycle per cycle it waits
-Service        A bank serves one word per cycle, oldest first, in phases 1 to
-               3 of its four-cycle frame. Phase 0 belongs to the AXI slave
-               whether it is used or not (see "Concurrency"). A word can be
-               served from the cycle after it was written
+Service        The TCM takes one word per cycle from each bank queue, oldest
+               first, in phases 0 to 2 of the bank's four-cycle frame. The
+               word reaches the bank in the next cycle (phases 1 to 3), and
+               load data comes back in the cycle after that. Phase 0 belongs
+               to the AXI slave whether it is used or not (see
+               "Concurrency"), so no word is taken in phase 3. A word can be
+               taken from the cycle after it was written
 Return ports   Every lane takes at most one load word per cycle from banks 0
                to 7 and one from banks 8 to 15. When the oldest words of
                several banks in one half are loads for the same lane, the
@@ -574,7 +584,8 @@ the lowest to the highest word address of its active lanes. A load group
 whose own word range meets the range of any group in the buffer waits in the
 check stage. It enters the bank queues no earlier than the cycle after the
 last such store group has entered them, and its reads then queue behind the
-store's writes in every bank.
+store's writes in every bank. A bank keeps its words in order on the way to
+the macro, so such a read reaches the bank after the write has landed.
 
 The compare uses ranges only. A load that reads none of the store's words but
 lies between its lowest and highest word waits exactly as long as a load that
@@ -1465,7 +1476,8 @@ Concurrency
   not all available at once.
 - Each bank runs a frame of four cycles, counted by a free-running counter
   from reset. Phase 0 belongs to the AXI slave, used or not, and phases 1 to 3
-  to the core. Within one frame the AXI access to a word therefore comes
+  to the core, whose accesses are taken a cycle ahead, in phases 0 to 2.
+  Within one frame the AXI access to a word therefore comes
   before any core access to it: a core read in the same frame sees the AXI
   write, and an AXI read sees only core writes of earlier frames. Which frame
   carries a given beat is not visible at the ports, so at the ports the order

@@ -22,11 +22,13 @@ Check          Alignment, range, regions, circular bound, watchpoints, word
 Queue entry    A load group reserves room in the bank queues and takes a
                return slot. A store group takes a store buffer entry
 Bank           Each bank offers its oldest word to nvp_tcm every cycle
+TCM            nvp_tcm holds the granted word in its register stage, drives
+               the macro from there, and returns load data a cycle later
 Return         The oldest return slot writes the register file
 ============== ================================================================
 
-A load that is never stalled asks for its register write six cycles after its
-operands were accepted. Stages hold their group while the next one is busy,
+A load that is never stalled asks for its register write seven cycles after
+its operands were accepted, two of them in nvp_tcm. Stages hold their group while the next one is busy,
 so ``opnd_ready_o`` falls only when the check stage cannot empty.
 
 Address generation
@@ -133,7 +135,11 @@ banks sit in different halves, so such a stream never waits here.
 A load word whose lane has been squashed is dropped when it reaches the head
 of its queue, in one cycle and without a TCM access. The bank looks the lane
 up in the return slot of the word, which is safe because a slot is kept
-until every word of its group has left the bank queues.
+until every word of its group has been dropped or has returned its data.
+
+A granted read comes back two cycles after its grant, so the bank queues keep
+the return tag of each granted read for two cycles, in ``sent_tag_q`` and
+then ``ret_tag_o``, and hand it to the return buffer with the data.
 
 Load return
 -----------
@@ -142,9 +148,11 @@ A load group takes one of eight return slots when it enters the queues. Every
 word request carries its slot and lane. Each lane of the return buffer has two
 write ports, one for each half of the banks, and the data of a read goes
 through the port of its bank's half straight into its slot and lane. The
-oldest slot raises ``wrreq_o`` once all its lanes are in, all its words have
-left the bank queues and ``nvp_may_write`` allows the group, and holds it until
-``wr_gnt_i``. The grant of the last group of a load gives ``load_done_o`` in
+oldest slot raises ``wrreq_o`` once all its lanes are in, each of its words
+has returned or been dropped and ``nvp_may_write`` allows the group, and holds
+it until ``wr_gnt_i``. A lane that was squashed after its read was granted
+therefore holds the slot until that read is back, and no read is ever in
+flight to a slot that has been reused. The grant of the last group of a load gives ``load_done_o`` in
 the next cycle.
 
 Store buffer and memory order
@@ -166,13 +174,20 @@ up loads that do not really overlap, which costs time but never correctness.
 When the last group of a store drains, we note for every bank how many words
 are queued up to and including it, and count these down as words leave the
 banks.
-``store_done_o`` is given when all counts are zero, so the words of that store
-and of everything queued before it have been taken by the TCM. Stores report
+The counts reach zero in the cycle after the TCM has taken the last word,
+which is the cycle in which nvp_tcm writes it, and ``store_done_o`` is
+registered from there. It therefore comes in the cycle after the words of
+that store, and of everything queued before it, have landed. Stores report
 done in program order. Up to four stores can wait for done at once.
 
+A store word in the register stage of nvp_tcm has been taken but has not
+landed. The bank queues remember each store word they were granted for one
+cycle (``write_sent_q``) and count as empty only without one, so that
+``quiet_o``, and with it STATUS.QUIESCENT, waits for the write itself.
+
 ``quiet_o`` is high when no group is in the pipeline, the bank queues and the
-spill register are empty, no return slot is live, and the store buffer and the
-done tracking are empty. ``busy_o`` is its inverse. Words of squashed loads
+spill register are empty and no store word is on its way to a bank, no return
+slot is live, and the store buffer and the done tracking are empty. ``busy_o`` is its inverse. Words of squashed loads
 leave the bank queues at one per cycle and bank, so after a squash
 ``quiet_o`` rises at most eight cycles after all other work has landed.
 
@@ -185,10 +200,13 @@ as ``g_bank[w % 16].g_macro[(w / 16) / 1024].u_ram.mem_q[(w / 16) % 1024]``.
 
 A two-bit phase counter starts at 0 after reset and counts every cycle. Phase 0
 of every four belongs to the AXI slave on every bank, whether it is used or
-not, and ``core_gnt_o`` is low then. In the other phases ``core_gnt_o`` equals
-``core_req_i``. A granted read returns ``core_rvalid_o`` and ``core_rdata_o``
-in the next cycle. The AXI4 slave and its use of phase 0 are described in "TCM and
-AXI slave".
+not. A core access is granted one cycle ahead of the bank access, so
+``core_gnt_o`` is low in phase 3 and equals ``core_req_i`` in phases 0 to 2.
+nvp_tcm registers the granted access and drives the macro from that register
+in the next cycle, so a write lands at the end of the cycle after its grant,
+and a read returns ``core_rvalid_o`` and ``core_rdata_o`` two cycles after its
+grant. The AXI4 slave and its use of phase 0 are described in "TCM and AXI
+slave".
 
 Sizes
 -----
@@ -220,6 +238,15 @@ compare.
 The testbench also tracks the work it has handed in and checks ``busy_o`` and
 ``quiet_o`` every cycle: busy while any group or store is outstanding, quiet
 once everything has finished and the input has been idle for four cycles. A
+store word counts as outstanding until the end of the cycle after its grant,
+when it lands, and ``store_done_o`` may come only after that. Every TCM cycle
+is checked for the grant pattern (none in phase 3) and for read data exactly
+two cycles after each read grant.
+
+No load may ask for its register write sooner than the specified seven cycles
+after its operands, and a directed case starts a lone load group once in each
+phase of the TCM frame. Three of the four must ask after exactly seven cycles,
+and the one whose words reach the TCM in phase 3 after eight. A
 directed case holds a store in the buffer behind an older load and checks that
 a younger load with masked lanes whose words all lie above the store still
 reads the TCM during the hold, while a load that overlaps the store does not.
@@ -287,13 +314,18 @@ here because without it the unit also fills its store buffer at the start, and
 a store stream with a stride of 2 words runs at one group per cycle until
 about its 50th group. It then misses the four cycles by about two. With the
 credit the worst span over seeds 1 to 60 was 3.67 cycles off, on the same
-stores.
+stores. The register stage in nvp_tcm added latency only, and the same 60
+seeds gave the same worst span of 3.67 cycles after it.
 
 Area
 ----
 
 ``make synth UNIT=nvp_lsu`` counts 108,070 cells (12,815 flops), split as
 below. The unit's cell budget is in the README under "Measured results".
+These counts were taken before the register stage in nvp_tcm, which added 128
+flops to nvp_lsu_bankq (the second return tag of each bank and one bit per
+bank each for a read and a write on their way to the bank). The unit has not
+been synthesized since.
 
 ==================== =======
 Part                 Cells

@@ -20,24 +20,52 @@ depends on DMA traffic, and nvp_lsu can schedule its bank queues as if the AXI
 port did not exist. The AXI slave, on its side, needs a buffer to cover the
 three cycles in which it cannot reach the banks.
 
-The slave plans each slot one cycle ahead:
+Every input pin of every macro (enable, write enable, address, data and bit
+mask) is driven from a flop of nvp_tcm, through the select between the core
+and the AXI slot at most. The core's requests come from the bank queues of
+nvp_lsu, in another unit, and a path from there into the macro pins would
+have to cross the unit boundary and the select in the same cycle. So both
+sides work a cycle ahead of the bank access. nvp_tcm grants a core request
+in the cycle before the access and loads it into a register stage of its
+own, per bank: one enable per macro (``core_en_q``), the write bit, the macro
+address and the write data. The banks are driven from that stage in the next
+cycle, and read data comes back in the cycle after the access, two cycles
+after the grant. A grant is given only in a cycle whose next cycle is a core
+phase, so nothing is granted in phase 3 and the AXI slot stays free on every
+bank. The slave likewise plans each slot one cycle ahead:
 
-======= ================================================================
-Phase   Slave
-======= ================================================================
-3       Plan: choose the beats for the slot and register, per bank, the
-        enable, read or write, row and write source
-0       Slot: the banks are driven from those registers
-1       Capture: read data is taken from the macro outputs into the read
-        buffer
-2       Nothing
-======= ================================================================
+======= ============================= ====================================
+Phase   Core                          Slave
+======= ============================= ====================================
+3       Bank access granted in phase  Plan: choose the beats for the slot
+        2. No grant                   and register, per bank, the enable
+                                      of each macro, read or write, row and
+                                      write entry
+0       Grant for phase 1. Read data  Slot: the banks are driven from the
+        of the access in phase 3      plan registers
+1       Bank access, grant for        Capture: read data is taken from the
+        phase 2                       macro outputs into the read buffer
+2       Bank access, grant for        Nothing
+        phase 3
+======= ============================= ====================================
+
+The slot select is a flop per bank (``core_slot_q``), set for phases 1 to 3,
+which picks the core stage or the plan registers for every pin of the bank's
+two macros. It drives about fifty pins, and one shared flop would drive more
+than 800, so each bank has its own copy. The copies carry a keep attribute,
+because synthesis would otherwise merge flops with the same input into one.
 
 Read data has to be captured in phase 1, because a core read in that phase
-replaces the macro's output in the next cycle.
+replaces the macro's output in the next cycle. The core's phase-1 access is
+granted in phase 0 and still reaches the macro in phase 1, so the register
+stage leaves the capture where it was. Core read data of a phase-3 access is
+returned in phase 0 of the next frame, before the slot's own read replaces
+the output at the end of that cycle.
 
 Within a frame the AXI access to a word comes first, so a core read in phases
-1 to 3 sees an AXI write of the same frame. Seen from the ports the order of a
+1 to 3 sees an AXI write of the same frame. This is true of the bank accesses.
+A core read granted in phase 0 may therefore see an AXI write of that same
+cycle. Seen from the ports the order of a
 core access and an AXI access to the same word is free, because the master
 cannot tell which frame carries its beat.
 
@@ -167,6 +195,18 @@ the other side is held off more banks than the slot uses. That costs rate
 only in slots where the priority run stops early, and it keeps the mask a
 plain OR over the waiting entries.
 
+The plan registers, for every bank, the enable of each macro, the write bit,
+the row and, for a written bank, the ring entry of its beat as a one-hot mask
+(``entry_q``). In the slot each bank picks its 32 data bits and four strobes
+straight from that entry. The source used to be a three-bit index into the
+entries rotated to the head of the ring, and each of its bits drove up to 144
+mux selects of one bank's data and strobe select. The flow's report after
+global routing on an earlier layout listed 57 max slew violations, the worst
+on ``u_axi/source_q[9]`` (3.61 ns against 2.51 ns). With the one-hot entry
+each flop drives the 36 gates of one entry, and the rotation to the head is
+gone as well. That costs 80 flops and saves far more gates than it adds (see
+Timing).
+
 Rate
 ----
 
@@ -223,8 +263,8 @@ AW and AR handshakes complete at the edge after that (edge 4 in the count of
 the specification's "Reset" section). WREADY sets at the edge of the first AW
 handshake at the earliest, which puts the first W beat at edge 5.
 
-The bank enables of the slot come straight from the plan flops, which the
-reset clears as well. A simulation that starts in reset without a reset edge
+The bank enables of the slot come straight from the plan flops, and the core
+stage's enables from flops of their own, which the reset clears as well. A simulation that starts in reset without a reset edge
 leaves these flops random until the first clock edge, so ``unit-tcm`` makes a
 reset edge before its first clock and the top-level harness gives one clock
 edge in reset before anything else. A bank write that random flops make at
@@ -239,7 +279,10 @@ The read and write sides carry assertions on every channel handshake: valid
 held until ready, payload stable while waiting, WLAST on the last beat, R only
 from a filled entry, B only once its entries are written. The plan asserts
 that a bank is read or written but not both, that no bank is needed at two
-rows, and that the banks are enabled only in phase 0. ``NoReadyInReset`` and
+rows, and that each bank has at most one macro enabled and one write entry.
+nvp_tcm asserts that nothing is granted in phase 3, that every request is
+granted in the other phases, that the slot select of each bank follows the
+phase counter and that the core stage holds an access only for a core phase. ``NoReadyInReset`` and
 ``NoBankInReset`` check the cycle after every edge at which the reset is
 asserted, which includes the cycle after the edge at which it ends.
 
@@ -252,11 +295,20 @@ the response queue with one entry fewer ahead of it, made this assertion fire
 in ``unit-tcm`` during the first fill of the TCM.
 
 ``make elab`` checks on the flattened shipped build that no AXI4 input of
-``nvp_top`` reaches an AXI4 output through gates alone.
+``nvp_top`` reaches an AXI4 output through gates alone. It also reads nvp_tcm
+as its own top, with the macros as black boxes from their liberty files, and
+fails when any input port but ``clk_i`` reaches an input pin of a macro
+through gates alone, following the cone from the inputs through gates and
+asynchronous memory read ports up to flops and macros. A copy of the tree
+outside the repository whose macro address came from ``core_row_i`` again
+made this check fail on all 32 macros.
 
 ``unit-tcm`` (``dv/unit/tcm``) drives the slave from its own AXI master and
 checks it against a byte-level memory model, with core traffic in another
-region checked against the same model. It covers random bursts, sizes, strobes
+region checked against the same model. The core checks follow the frame
+counter of the specification: no grant in phase 3, every request granted in
+the other phases, a store written at the end of the cycle after its grant and
+read data exactly two cycles after the grant. It covers random bursts, sizes, strobes
 and IDs, backpressure on every channel, WRAP and FIXED, refused beats and
 refused bursts (FIXED of 17 and 256 beats among them), exclusive accesses, a
 core write and an AXI write to one word, and the measured rates above. A
@@ -276,13 +328,34 @@ handshake checks include the ready rules in cycles in which the valid is low.
 Timing
 ------
 
-``make synth UNIT=nvp_tcm`` gives 49,849 cells, 2,170 of them flops, beside
-the 32 macros (46,407 cells before the slot plan took the form above). In the
-whole design ``make synth`` counts 47,994 cells for nvp_tcm. Most of the
-unit's cells are in ``nvp_tcm_axi``.
+``make synth UNIT=nvp_tcm`` gives 44,402 cells, 3,018 of them flops, beside
+the 32 macros:
+
+======================================== =======
+Part                                     Cells
+======================================== =======
+nvp_tcm itself (core stage, selects)     5,194
+nvp_tcm_axi itself (plan, bank selects)  17,151
+nvp_tcm_axi_read with its generator      12,860
+nvp_tcm_axi_write with its generator     9,005
+nvp_ram_1p wrappers                      224
+======================================== =======
+
+Before the core register stage and the one-hot write entry the same target
+gave 49,849 cells with 2,170 flops, and 46,407 before the slot plan took its
+present form. The core stage and the copies of the slot select add 752
+flops and 704 selects to nvp_tcm, and the one-hot entries and macro enables
+add 96 flops to the plan. The rotation of the write ring to its head, which
+the one-hot entry removed, was larger than all of that. In the whole design ``make synth`` counted 47,994 cells for nvp_tcm
+before these changes and has not been run since.
+
+No path runs from an input of nvp_tcm to a macro pin in one cycle. The
+requests of nvp_lsu reach only the grant gates and the core stage, and the
+grant goes back to nvp_lsu through one AND gate per bank.
 
 Core read data leaves the unit late in the cycle, most of the delay being the
 macro's access time, so nvp_lsu has only part of the period for it. In ``make
 synth`` a macro takes 7.14 ns from its clock to ``A_DOUT``, and the worst path
-from a macro into the load return registers of nvp_lsu has +6.400 ns of setup
-slack at the slow corner, before placement and with no wires.
+from a macro into the load return registers of nvp_lsu had +6.400 ns of setup
+slack at the slow corner, before placement and with no wires. That path is
+the same after the register stage, but the figure was taken before it.
