@@ -40,16 +40,17 @@ select -assert-none @reset_nets %co1:-[ALOAD,ARST,CLR,SET] @reset_nets %d @sync_
 select -assert-any w:u_reset_sync.* %co1:+[ALOAD,ARST,CLR,SET] w:u_reset_sync.* %d @sync_flops %d
 
 # nvp_tcm on its own: no input port reaches a macro input pin through gates
-# alone, so every macro pin is driven from flops of the unit. The cone from
-# the inputs stops at flops, at the small memories of the AXI slave and at the
-# macros. The clock is left out, as it reaches every macro directly.
+# alone, so every macro pin is driven from flops of the unit. As above, the
+# cone from the inputs goes through asynchronous memory read ports and stops
+# at flops and macros. The clock is left out, as it reaches every macro pin
+# A_CLK directly.
 delete =* =A:blackbox %d
 read_slang -DSYNTHESIS -DNVP_USE_MACROS -f rtl/nvp.f --top nvp_tcm
 hierarchy -check -top nvp_tcm
 proc
 flatten
 opt_clean -purge
-select -set tcm_stop t:$*dff* t:$mem* t:RM_*
+select -set tcm_stop t:$*dff* t:RM_*
 select -set tcm_cone i:* w:clk_i %d %co*:@tcm_stop
 select -assert-count 32 t:RM_IHPSG13_1P_1024x32_c2_bm_bist
 select -assert-any @tcm_cone t:$*dff* %i
