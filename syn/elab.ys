@@ -55,3 +55,20 @@ select -set vrf_pins t:RM_IHPSG13_2P_64x32_c2 %ci1:-RM_IHPSG13_2P_64x32_c2[A_CLK
 select -assert-any @vrf_pins
 select -assert-none @vrf_pins %ci*:@vrf_stop i:* %i
 select -assert-none o:wrdone_o %ci*:@vrf_stop i:* %i
+
+# nvp_tcm on its own: no input port reaches a macro input pin through gates
+# alone, so every macro pin is driven from flops of the unit. As above, the
+# cone from the inputs goes through asynchronous memory read ports and stops
+# at flops and macros. The clock is left out, as it reaches every macro pin
+# A_CLK directly.
+delete =* =A:blackbox %d
+read_slang -DSYNTHESIS -DNVP_USE_MACROS -f rtl/nvp.f --top nvp_tcm
+hierarchy -check -top nvp_tcm
+proc
+flatten
+opt_clean -purge
+select -set tcm_stop t:$*dff* t:RM_*
+select -set tcm_cone i:* w:clk_i %d %co*:@tcm_stop
+select -assert-count 32 t:RM_IHPSG13_1P_1024x32_c2_bm_bist
+select -assert-any @tcm_cone t:$*dff* %i
+select -assert-none @tcm_cone t:RM_* %i
