@@ -652,11 +652,52 @@ resume. Entry latency is the number of cycles from detection to the cycle in
 which ``irq_o`` rises, which is the cycle STATUS.TRAPPED or HALTED rises. For
 an interrupt or a halt, detection is taken from the ports (the cycle after the
 sampling edge of ``irq_req_i``, or after the access phase of the CTRL.HALT
-write). The detection cycle of a fault lies inside the unit, so for faults and
-watchpoints the harness takes the cycle in which the trap controller's
-``freeze_o`` rises, which "Trap taking and resume" names as the detection cycle. Each
-case prints the worst latency of both kinds, and one above 32 cycles fails the
-case.
+write).
+
+For a protection fault, a binary32 exception or a watchpoint, the harness
+works out the detection cycle from what crosses the unit boundaries, and never
+from inside nvp_trap, so a slow path from a unit's fault into nvp_trap counts
+against the bound. ``tb_top`` brings out two kinds of report as nvp_top
+connects them:
+
+- the dispatch handshake into nvp_issue, with the tag, the group count,
+  ``may_trap``, the unit, the function, the trap enables of the instruction's
+  mode and the resume element;
+- the clear ports of nvp_lsu, nvp_fma and nvp_perm, with the tag, the group,
+  and for a fault its cause and lane. nvp_lsu reports a group from its check
+  stage and nvp_fma from its rounding stage.
+
+From these the harness keeps its own window of uncleared instructions in
+dispatch order. Loads, stores, binary32 instructions whose mode has TRAP_OVF
+or TRAP_INV set, and VMVS (held at the horizon until nvp_perm has read its
+element, as the specification says under permute instructions) are uncleared
+until every group below the group count has cleared. A resumed instruction
+counts its groups below the resume element's group as cleared, and a squash
+empties the window, since everything older than the trap point has committed
+by then. A fault is detected in the first cycle in which its report has
+arrived, it is the first fault of the oldest instruction left in the window,
+and every lower group of that instruction has cleared. That cycle is the later
+of the unit's report and the last clear of an older instruction or lower group,
+so it follows the specification's definition in "Uncleared instructions and
+the horizon" and does not depend on the register file or TCM timing.
+
+A fault trap fails the case when its entry takes more than 32 cycles from that
+cycle, or when the harness has no detection of the same cause and element
+before the entry. A dispatch with groups to run whose ``may_trap`` disagrees
+with the list above fails as well, because the window would then differ from
+the one nvp_trap keeps.
+Each case prints the worst latency of the interrupts and halts together and of
+each fault cause on its own.
+
+In one run of every ``trap_*`` and ``fp_trap_*`` case and ``trap_levels`` on
+the harness of commit 05d69a2, every fault trap found its detection, and the
+worst entry took 20 cycles from an interrupt or a halt, 8 from a protection
+fault (``trap_mixed_2``), 4 from a binary32 exception (``trap_mixed_2``) and 4
+from a watchpoint (``trap_r5``). The check was tried once by hand on a copy of
+the design in which nvp_trap saw the clear port of nvp_lsu through 40 flops.
+``trap_r1`` then failed on both its watchpoint traps with 43 cycles from
+detection, and ``trap_chained_consumer`` on its protection and watchpoint
+traps before ``EntryBounded`` fired.
 
 At the end of every run the trapped model's TCM, registers, accumulators,
 address registers, MODE, FLAGS and commit count must equal those of a second
