@@ -618,9 +618,9 @@ baseline. Loads outside the range must take as long as the baseline, loads
 inside the range exactly as long as those that share a word, and those must
 be held. Each comparison allows 6 cycles, two polls. In
 ``build/top/Vtb_top +test=lsu_store_hold`` the last load group was taken after
-50 cycles alone, 80 behind the strided groups, 80 outside the range, and 94
-both inside the range and with a shared word, so the range compare cost the
-loads 14 cycles.
+48 cycles alone, 78 behind the strided groups, 78 outside the range, 94 inside
+the range and 96 with a shared word, so the range compare cost the loads 16
+cycles. These figures are from the tree with the register stage of nvp_tcm.
 
 Traps
 -----
