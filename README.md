@@ -61,7 +61,8 @@ Documents:
 
 ```
 make lint      # Verilator -Wall and slang on the simulation and the shipped build
-make elab      # Yosys: no latch, loop or bad driver, port paths as specified, reset on flop clears only
+make elab      # Yosys: no latch, loop or bad driver, port paths as specified, reset on flop clears only,
+               # no input of nvp_vrf or nvp_tcm reaching a macro pin (or nvp_vrf's wrdone_o)
 make test      # unit and top-level tests; closes with "N passed, N failed"
 make coverage  # line, branch and cover-point coverage of what make test ran
 make mutants   # the mutant table (dv/mutants/mutants.tsv) against the unit tests
@@ -216,7 +217,7 @@ Rows from an earlier tree say so.
 | Hyperbolic and linear functions, VLN and VEXP, worst error as a fraction of the specification's bound for each | VHROT 0.44, VHVEC 0.48, VLROT 0.95, VLVEC 0.51, VLN 0.85, VEXP 0.42 | at most 1 | `make test` (unit-cordic) |
 | Trap points, each resumed to the image of the uninterrupted run | 4,780 over 39 top-level cases (protection, binary32, watchpoint, interrupt, halt, abort) | at least 300 | `make test` (trap_*, fp_trap_* and trap_levels cases) |
 | Accumulators compared in all 80 bits against the model, by three readouts at n = 0, 31 and 48 at the end of each run and after an abort at the trap point | 4,432 trap points and 1,113 run ends, and after every ABORT of trap_abort and trap_abort_queues | every trap point (missed in trap_fir and trap_fir_piled, see the known issues) | `make test` (trap cases) |
-| Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case | 20 cycles | at most 32 | `make test` (trap_* and fp_trap_* cases; an assertion in nvp_trap_ctrl also bounds it) |
+| Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case; a fault is detected in the cycle the testbench finds it the first fault of the oldest uncleared instruction, from the check reports at the unit boundaries and its own record of dispatches | interrupt and halt 20 cycles, protection 8 (1,615 traps timed), binary32 4 (609), watchpoint 4 (1,170), on the trap cases run alone on branch state before the merge of the register file and TCM timing | at most 32 | `make test` (trap_* and fp_trap_* cases and trap_levels; an assertion in nvp_trap_ctrl also bounds it) |
 | AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
 | AXI4 random traffic at the top level, every R beat and B against a byte memory model | 3,600 write and 3,648 read bursts (121,282 W and 137,585 R beats), no mismatch | no mismatch | `make test` (top-level cases axi_random_1 to _3) |
 | AXI4 refused bursts (FIXED over 16 beats included) and exclusive accesses | 9,733 refused beats and 5,131 SLVERR responses, no write reaching the TCM from a refused beat, exclusive accesses answered OKAY | as the specification states | `make test` (top-level case axi_errors) |
@@ -490,8 +491,7 @@ built yet, or a weakness that is known.
   that the testbench fills at each dispatch, so it sees the instruction as
   dispatched and not as held inside nvp_trap. The first tag after a reset is
   taken from the design, because the specification does not give it.
-- The trap cases time a fault entry from the trap controller's internal freeze
-  signal. `trap_fir` and `trap_fir_piled` compare the accumulators at every
+- `trap_fir` and `trap_fir_piled` compare the accumulators at every
   other trap point (65 of 130 and 68 of 135), because a comparison at every
   point made `trap_fir` about 2.5 times as long (2,798 s in a single run
   against 1,139 s within `make test-top`, both on an earlier tree, in
@@ -528,8 +528,13 @@ built yet, or a weakness that is known.
   `random_all` seeds some flag was never read both set and clear. On the
   fixed seeds of `make test`, each of the eight `mixed` and `random_all`
   cases hits every bin of `cg_flags` on its own.
-- Trap entry for protection faults, binary32 exceptions and watchpoints is
-  timed from the rise of nvp_trap's freeze request, and no test checks that
-  the request rises in the cycle the fault is detected. A slow path from a
-  unit's fault into nvp_trap would not show in the 20-cycle worst case.
+- The trap cases find a fault's detection from the clear reports of nvp_lsu,
+  nvp_fma and nvp_perm and the dispatch handshake, and take the group count
+  and resume element of each instruction from nvp_issue's dispatch record.
+  They count VMVS as uncleared, as the specification's permute section says
+  it is held at the horizon, although its section "Uncleared instructions and
+  the horizon" lists only loads, stores and binary32 instructions with a trap
+  enabled, so the specification contradicts itself there. A detection still
+  pending when an interrupt, halt or abort trap is taken is dropped without a
+  check, and a clear report for a tag the testbench does not hold is ignored.
 - CI took 40 minutes on commit 4c45140, against the half hour it aims at.
