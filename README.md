@@ -88,10 +88,10 @@ slang, Yosys with read_slang, eqy, SymbiYosys) are taken from the machine. `make
 the coverage files that `make test` leaves, so it runs after it. `make synth`,
 `make pnr` and the gate-level targets need the OpenROAD flow in `$FLOW_HOME`
 and the PDK in `$PDK_ROOT`, and the gate-level targets the netlist that `make
-synth` writes. The whole-design `make synth` took 20 minutes on a quiet
-machine on the tree of commit b9d427a and 30 minutes beside other jobs (at a
-load of about 30) on the tree of commit 5b100e9, and it has not been timed on
-this tree. A unit alone takes seconds to minutes.
+synth` writes. The whole-design `make synth` took 27 minutes at a peak of
+7.4 GB on the RTL of commit cb94bf2, about 9 minutes of it in the timing of
+paths between units, beside unit tests, and it has not run on this tree's
+RTL. A unit alone takes seconds to minutes.
 
 Layout runs unit by unit, because the design (about 920,000 cells) is far
 past the 40,000 cells up to which one layout run is practical here. nvp_count,
@@ -235,9 +235,9 @@ Rows from an earlier tree say so.
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Bounded formal checks of the harness (issue, register file and trap at two lanes, four registers, two groups and a window of two slots) | tag order proved for every depth by abc pdr; read order and writes at depth 11, squash and abort at 12, element and group order at 16, the invariants that tie units and collectors to the records at 10; covers reached at a depth of 12: a full window, a squash and a bank shared by two units at step 4, a chain and a dispatch after a resume at step 7, a tag wrap at step 10; the same properties and `RequestWritten` in 200,000 random cycles in Verilator at the window of two slots (33,426 dispatches, 2,404 squashes) and, simulated but not proved, at the shipped window of 16 (67,865 dispatches, 2,192 squashes, 2,051 resumes and 119 restarts after an abort, every cover hit) | every task proved to its depth, every cover reached | `make formal`, and `make formal-sim` for the window of 16 |
 | Induction of the read and write properties at two lanes, four registers, two groups and a window of four, one task per property | 142 of 142 tasks proved for every depth (47 with traps tied off, 48 with interrupts, HALT, unit faults, squashes and resumes free, 47 with ABORT as well), among them `ReadAfterWrite`, `WriteInOrder`, `RequestWritten`, `WriteOnce`, `WriteOwnGroup` and `WriteBehindHorizon` and the auxiliary invariants they rest on; 759 s at three tasks at a time beside two layouts | the first two invariants of the requirements proved with two lanes and four registers | `make formal-induction` |
-| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart | 928,052 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,562 (250,000), nvp_mac 150,886 (160,000), nvp_fma 139,083 (150,000), nvp_lsu 116,727 (120,000), nvp_perm 70,580 (90,000; on the RTL before a reduction waited for the drain, a change of one gate term, after which `make synth UNIT=nvp_perm` counts the unit alone at 60,967 against 61,568 before), nvp_vrf 66,821 and 32 macros (70,000), nvp_issue 51,752 (70,000), nvp_tcm 47,994 and 32 macros, nvp_loop 34,890 and 3 macros, nvp_cmdq 17,953, nvp_trap 10,970 and nvp_count 3,771 (115,578 together, 120,000), 63 in the top level and reset synchronizer | every unit within its budget | `make synth` |
-| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement | +3.003 ns, from nvp_trap's commit pointer (`u_commit/head_o`) through nvp_issue and nvp_vrf into nvp_issue's next-group register (`next_o`), after gain buffering and with no wires | 0 ns or more | `make synth` |
-| Worst setup path between two units, for each of the 89 ordered pairs that a path connects, before placement at the slow corner | every pair at least +3.003 ns (nvp_trap to nvp_issue through nvp_vrf, 102 cells); then nvp_trap to nvp_vrf +3.640 ns, nvp_trap to nvp_fma +4.410 ns, nvp_trap to nvp_lsu +4.449 ns, nvp_issue to nvp_vrf +6.000 ns, nvp_tcm to nvp_lsu +6.400 ns | the wire allowance of 2.0 ns for a route across the die (`doc/architecture.rst`, "Timing between units") | `make synth` |
+| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on the RTL of commit cb94bf2, before the bank registers of nvp_vrf and nvp_tcm | 920,151 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,562 (250,000), nvp_mac 150,885 (160,000), nvp_fma 139,083 (150,000), nvp_lsu 108,973 (120,000), nvp_perm 70,443 (90,000), nvp_vrf 66,821 and 32 macros (70,000), nvp_issue 51,752 (70,000), nvp_tcm 48,068 and 32 macros, nvp_loop 34,890 and 3 macros, nvp_cmdq 17,953, nvp_trap 10,887 and nvp_count 3,771 (115,569 together, 120,000), 63 in the top level and reset synchronizer. On this tree `make synth UNIT=nvp_vrf` counts 93,777 cells (13,025 flops), over its budget (known issues), and `make synth UNIT=nvp_tcm` 44,402 | every unit within its budget | `make synth` |
+| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on the RTL of commit cb94bf2 | +3.105 ns, from nvp_trap's commit pointer (`u_commit/head_o`) through nvp_issue and nvp_vrf into nvp_issue's next-group register (`next_o`), after gain buffering and with no wires | 0 ns or more | `make synth` |
+| Paths between units, for each of the 89 ordered pairs that a path connects, before placement at the slow corner, on the RTL of commit cb94bf2: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | 82 pairs pass, the tightest nvp_cmdq to nvp_issue (+0.073 ns, four hops). Seven fall short: nvp_trap to nvp_issue -2.895 ns (slack +3.105 ns, three hops through nvp_vrf), to nvp_fma -1.506, to nvp_mac -0.946, to nvp_perm -0.779, to nvp_cordic -0.635 (each three hops through nvp_vrf), to nvp_vrf -0.259 (two hops), and nvp_vrf to nvp_issue -0.665 (four hops through nvp_trap and nvp_lsu) | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` (fails on these pairs) |
 | Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (796 of 802) and 99.1% of branches (1,130 of 1,140); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/98.8%, nvp_vrf 100/100%, packages 100/92.9%; all 111 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
 | Layout of nvp_count alone at 64 MHz (earlier tree) | 4,588 cells, 58,302 um2 at 49% utilization; setup +7.23 ns slow and +9.78 ns fast, hold +0.53 ns slow and +0.11 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_count` |
 | Layout of nvp_trap alone at 64 MHz (earlier tree) | 13,088 cells, 163,174 um2 at 47% utilization; setup +2.241 ns slow and +6.209 ns fast, hold +0.381 ns slow and +0.102 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_trap` |
@@ -414,22 +414,30 @@ built yet, or a weakness that is known.
   writes are not compared. The runs are zero-delay on the synthesis netlist,
   with no SDF.
 - `make synth` times the netlist before placement, with no wires, ideal
-  clocks and the nets between units buffered by gain, so its +3.003 ns of
+  clocks and the nets between units buffered by gain, so its +3.105 ns of
   setup slack is optimistic. Hold slack is -1.014 ns before the clock tree,
   with the SDC's extra 0.4 ns of hold margin at the register file macros. The
   flow maps for area because ABC's speed script had not finished after more
   than an hour.
-- Paths between units: the wire allowance of `make synth` is checked once per
-  path, for one route across the die. A path that crosses several unit
-  boundaries needs a route for each, and the worst ones do (nvp_trap to
-  nvp_issue goes out through nvp_vrf and back, three crossings). If every
-  crossing needed the full 2.0 ns, seven pairs would fall short: nvp_trap into
-  nvp_issue, nvp_vrf, nvp_fma, nvp_mac, nvp_cordic and nvp_perm, and nvp_vrf
-  into nvp_issue (four crossings, +7.33 ns). On Metal2 and Metal3 a route
-  across the die takes 2.9 ns, and corner to corner on Metal4 3.8 ns, which
-  would leave nvp_trap to nvp_issue and to nvp_vrf short. Clock skew between
-  units, hold, and paths that leave a unit and come back into it are not
-  checked there. No unit has been placed in a whole-design floorplan.
+- Paths between units: `make synth` charges the wire allowance of 2.0 ns for
+  every hop from one unit into another and fails seven pairs (row under
+  "Measured results"). Every short path starts at nvp_trap's horizon or at
+  the read arbiter's record of started requests and runs through the
+  register file arbiters. From nvp_trap the horizon reaches the trap
+  controller's freeze, the dispatch freeze, nvp_issue's read request, the
+  read arbiter and `rd_issued_o` into `next_o` of nvp_issue, or it makes a
+  unit's write request valid (nvp_cordic's `may_write`) through the write
+  arbiter into a unit's written register. From nvp_vrf, `rd_started_o`
+  reaches the squash of nvp_trap, the operand ready of nvp_lsu, the read
+  grant and `rd_issued_o`. No register has been put at a unit boundary yet.
+  A register on nvp_trap's horizon output would cover the six pairs from
+  nvp_trap, by an estimate from the same paths that was not timed, at a cost
+  of a cycle between a clear and the writes waiting behind it, and a
+  register on the started requests at nvp_trap's input would cover nvp_vrf
+  to nvp_issue. The search annotates the charge on the nets with internal
+  OpenSTA calls. Clock skew between units, hold, and paths that leave a unit
+  and come back into it are not checked there. No unit has been placed in a
+  whole-design floorplan.
 - The area rebuild of nvp_lsu_check and nvp_lsu_agen is checked by unit-lsu
   (with new region and watchpoint cases), the top-level suite, the mutants and
   SymbiYosys proofs of the changed wrap and per-lane fault logic against the
