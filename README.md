@@ -250,17 +250,48 @@ Rows from an earlier tree say so.
 Each line is a test that fails, a target that is missed, a feature that is not
 built yet, or a weakness that is known.
 
-- Layout: on this tree nvp_mac, nvp_cordic, nvp_perm (two lanes each) and
-  nvp_cmdq (full size) passed, nvp_vrf (two lanes) finished with -1.420 ns of
-  setup slack at the slow corner, and nvp_tcm (full size) and nvp_issue (two
-  lanes, eight registers) were stopped in detailed routing without a result.
-  nvp_fma (two lanes) and nvp_loop (full size) passed on commit cb94bf2, with
-  the RTL of this tree. nvp_count and nvp_trap passed on earlier trees with
-  the RTL they have now. nvp_lsu has not been laid out on this tree (table
-  under "Running the checks"). nvp_loop's hold slack at the slow corner is
-  +0.007 ns, inside the flow's 0.2 ns repair margin. Detailed routing is the long stage: at four
-  threads, two layouts at a time, it took 52 minutes for nvp_cordic, and
-  nvp_tcm had not finished after two hours.
+- Layout: nvp_mac, nvp_cordic and nvp_fma (two lanes each) and nvp_cmdq and
+  nvp_loop (full size) passed with the RTL of this tree, nvp_fma and nvp_loop
+  on commit cb94bf2. nvp_count and nvp_trap passed on earlier trees with the
+  RTL they have now. nvp_issue (two lanes, eight registers) was stopped in
+  detailed routing without a result. The rows of nvp_vrf (-1.420 ns of setup
+  slack at the slow corner), nvp_tcm (stopped in detailed routing) and
+  nvp_perm (passed) are from RTL before this tree's bank registers in nvp_vrf
+  and nvp_tcm and the longer squash drain of nvp_perm (four cycles in place of
+  three), and those units have not been laid out again. nvp_lsu, whose load
+  return and bank queues changed with the TCM's bank registers, has not been
+  laid out (table under "Running the checks"). nvp_loop's hold slack at the
+  slow corner is +0.007 ns, inside the flow's 0.2 ns repair margin. Detailed
+  routing is the long stage: at four threads, two layouts at a time, it took
+  51 minutes for nvp_fma, 52 for nvp_cordic and 86 for nvp_loop, and nvp_tcm
+  had not finished after two hours.
+- nvp_vrf is over its cell budget: `make synth UNIT=nvp_vrf` counts 93,777
+  cells (13,025 flops) against 70,000, where it had 66,700 before the bank
+  registers. The bank registers add 1,112 flops, and the third collector
+  entry, which keeps one operand group per cycle now that read data lands a
+  cycle later, adds about 26,000 cells over the five collectors (MAC 18,413,
+  FMA 18,355, rotator 17,447, permute 13,048, load/store 14,082), because
+  the library has no flop with an enable and every held bit takes a
+  multiplexer. Clock gating of the collector entries behind a wrapper has not
+  been tried. The whole design stays inside its 1,050,000 cells.
+- nvp_tcm: the read and write enables of a macro (`A_REN`, `A_WEN`) are an
+  AND of the registered enable and write flag inside `nvp_ram_1p`, after the
+  core/AXI select, so these two pins pass one gate beyond a select of flops.
+  AXI write data passes two levels of select (the entry of the write buffer
+  and the core/AXI select). `make elab` finds no path from an input port to a
+  macro pin. The AXI slot plan now keeps a one-hot entry mask per bank in
+  place of `source_q`, whose fanout gave the 57 max slew violations of the
+  earlier layout, and each bank has its own copy of the core/AXI select
+  flop. No layout has shown the slew fixed, and whether the flow keeps the
+  16 copies through repair is not known.
+- The register file and TCM bank registers add cycles: a load now asks for
+  its register write 7 cycles after its group enters the bank queues (6
+  before), and a dependent read is granted a cycle later after a register
+  write. On the branch states before they were merged, FIR utilization went
+  from 93.9% to 93.6% (vrf change) and 93.8% (TCM change), the biquads by
+  0.1 points. `make formal-induction` has not been run on the harness with
+  three collector entries, and the bounded depths of `make formal` were left
+  as they were, so each covers fewer steps of the longer pipeline.
 - Layout of nvp_vrf on commit 0cb897e, with `syn/layer_rc.tcl` and
   `syn/route_hold.tcl`: hold passes, but setup is -1.420 ns at the slow corner
   (timed flat), and the flow's report on the hierarchical database gives
