@@ -80,10 +80,11 @@ make gate-count-verilator # nvp_count's netlist in lockstep with its RTL in Veri
 
 `bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
 `build/venv`) and runs lint, elab, mutants, formal, test and coverage, printing
-the time of each. On eight cores, with no layout beside it, the whole run
-on a clean clone of commit 4c45140 took 40 minutes: lint 73 s, elab 79 s,
-mutants 634 s, formal 258 s (eight tasks and the harness run at two and at
-16 window slots), test 1,327 s and coverage 1 s. The EDA tools (Verilator 5.052,
+the time of each. On eight cores, with no layout beside it but `make
+formal-induction` at two tasks at a time for its first 23 minutes, the whole
+run on a clean clone of commit a189e08 took 42 minutes: lint 56 s, elab
+79 s, mutants 535 s, formal 218 s (eight tasks and the harness run at two and
+at 16 window slots), test 1,605 s and coverage 2 s. The EDA tools (Verilator 5.052,
 slang, Yosys with read_slang, eqy, SymbiYosys) are taken from the machine. `make coverage` reads
 the coverage files that `make test` leaves, so it runs after it. `make synth`,
 `make pnr` and the gate-level targets need the OpenROAD flow in `$FLOW_HOME`
@@ -187,38 +188,38 @@ rows.
 
 ## Measured results
 
-The rows measured by `make test`, `make mutants`, `make formal` and `make
-coverage` are read from the logs of one CI run, `bash .ci/run` on a clean
-clone of commit 766383b. Since then nvp_perm's reduction waits for the drain
-(unit-perm passed seeds 1 to 400 on it), tb_lsu and tb_perm gained checks, and
-the top-level fir, biquad and biquad_eq cases fail below their utilization
-targets (the three passed alone on this tree), so these rows are not yet
-measured on this tree's RTL and testbench as a whole. The
-harness run at a window of 16 came into `make formal` after that run, and its
-figures are from `make formal-sim` on this tree. The `make formal-induction`,
-`make synth` and `make gate-reset` rows ran outside CI on the RTL before the nvp_perm drain change.
-Rows from an earlier tree say so.
+The test totals, the MAC utilization, trap point and trap entry rows and the
+rows of `make mutants`, `make formal` and `make coverage` are read from the
+logs of one CI run, `bash .ci/run` on a clean clone of commit a189e08, which
+has this tree's RTL and testbench; later commits changed the README only. The
+other rows of `make test` keep their figures from the CI run on commit
+766383b, before the bank registers of nvp_vrf and nvp_tcm, nvp_perm's drain
+changes and the checks added since. Their cases passed in the run on commit
+a189e08, and each fails when its target is missed, but their figures were not
+read again. The `make formal-induction` row ran on commit a189e08 outside CI.
+The `make synth` rows ran on the RTL of commit cb94bf2 and the `make
+gate-reset` row on earlier RTL. Rows from an earlier tree say so.
 
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
 | Q31 FIR output against scipy.signal.lfilter in double precision | 183.72 dB SNR, worst error 0.4999 LSB | one Q31 rounding (183.73 dB) less 3 dB | `make test` (fir-accuracy) |
-| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.9% (131,584 of 140,133 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, without AXI traffic) |
-| Q31 FIR under AXI4 writes of 105.0 MB/s into 0x18000 to 0x1FFFF, COUNT1 / COUNT0 from the CLEAR write before the first command to the FREEZE write after STATUS.IDLE | 94.2% (132,096 of 140,188 cycles, readouts included), every counter equal to the same run without AXI traffic | at least 90% at 100 MB/s or more | `make test` (top-level case fir_axi) |
+| Q31 FIR, fraction of cycles in which nvp_mac takes a Q31 group, first to last MAC group | 93.6% (131,584 of 140,640 cycles) | at least 90% | `make test` (top-level case fir, testbench measurement, without AXI traffic) |
+| Q31 FIR under AXI4 writes of 105.0 MB/s into 0x18000 to 0x1FFFF, COUNT1 / COUNT0 from the CLEAR write before the first command to the FREEZE write after STATUS.IDLE | 93.9% (132,096 of 140,699 cycles, readouts included), every counter equal to the same run without AXI traffic | at least 90% at 100 MB/s or more | `make test` (top-level case fir_axi) |
 | Q31 biquad cascade (8 DF2T sections) against scipy.signal.sosfilt in double precision | 139.80 dB SNR, worst error 2.66 LSB | within 3 dB of the noise of the Q31 roundings inside each block (139.88 dB), worst error under 18.30 LSB | `make test` (biquad-accuracy) |
-| Q31 biquad cascade, fraction of cycles in which nvp_mac takes a Q31 group | 92.7% (20,480 of 22,092 cycles) | at least 85% | `make test` (top-level case biquad, testbench measurement, without AXI traffic) |
-| Q31 biquad cascade under AXI4 writes of 105.0 MB/s, COUNT1 / COUNT0 over the same window | 92.3% (20,480 of 22,199 cycles), every counter equal to the same run without AXI traffic | at least 85% at 100 MB/s or more | `make test` (top-level case biquad_axi) |
+| Q31 biquad cascade, fraction of cycles in which nvp_mac takes a Q31 group | 92.6% (20,480 of 22,113 cycles) | at least 85% | `make test` (top-level case biquad, testbench measurement, without AXI traffic) |
+| Q31 biquad cascade under AXI4 writes of 105.0 MB/s, COUNT1 / COUNT0 over the same window | 92.2% (20,480 of 22,224 cycles), every counter equal to the same run without AXI traffic | at least 85% at 100 MB/s or more | `make test` (top-level case biquad_axi) |
 | Equalizer cascade (high-pass, two shelves, four peaking sections, low-pass per channel; Q2.30 sections and a Q3.29 high shelf up to +12 dB) against scipy.signal.sosfilt | 126.45 dB SNR, worst error 818 LSB | within 3 dB of the noise of its own roundings (126.38 dB), worst error under 20,176 LSB | `make test` (biquad-eq-accuracy) |
-| Equalizer cascade, fraction of cycles in which nvp_mac takes a Q31 group | 92.7% (20,480 of 22,100 cycles, five MACs per sample and section) | at least 85% | `make test` (top-level case biquad_eq) |
-| Equalizer cascade under AXI4 writes of 105.0 MB/s, COUNT1 / COUNT0 | 92.2% (20,480 of 22,207 cycles), every counter equal to the same run without AXI traffic | at least 85% at 100 MB/s or more | `make test` (top-level case biquad_eq_axi) |
+| Equalizer cascade, fraction of cycles in which nvp_mac takes a Q31 group | 92.6% (20,480 of 22,122 cycles, five MACs per sample and section) | at least 85% | `make test` (top-level case biquad_eq) |
+| Equalizer cascade under AXI4 writes of 105.0 MB/s, COUNT1 / COUNT0 | 92.1% (20,480 of 22,235 cycles), every counter equal to the same run without AXI traffic | at least 85% at 100 MB/s or more | `make test` (top-level case biquad_eq_axi) |
 | 1,024-point complex Q31 FFT against numpy.fft, full-scale random input | 150.9 to 151.2 dB SNR on three random blocks, 157.7 dB on the headroom block of row 2-5 of `doc/design_review.rst` | at least 120 dB | `make test` (fft-accuracy) |
 | 4,096-point complex Q31 FFT against numpy.fft | 145.0 dB SNR | reported only | `make test` (fft-accuracy) |
 | Rotation by index and by angle (VROTK, VROTA, VCROT), worst error | 3.6 units of 2^-31 at full scale, 0.50 of the bound on tiny vectors | 2^-27 of the input magnitude plus 2^-31 | `make test` (unit-cordic) |
 | Every circular rotator result, worst error | 3.6 units of 2^-31 | 2^-24 of full scale (128 units) | `make test` (unit-cordic) |
 | Exhaustive angle sweep at 12 bits (VCROT, VROTA, VROTK every index) | 3.47 units of 2^-11, 0.50 of its bound | within the bound | `make test` (unit-cordic_small) |
 | Hyperbolic and linear functions, VLN and VEXP, worst error as a fraction of the specification's bound for each | VHROT 0.44, VHVEC 0.48, VLROT 0.95, VLVEC 0.51, VLN 0.85, VEXP 0.42 | at most 1 | `make test` (unit-cordic) |
-| Trap points, each resumed to the image of the uninterrupted run | 4,780 over 39 top-level cases (protection, binary32, watchpoint, interrupt, halt, abort) | at least 300 | `make test` (trap_*, fp_trap_* and trap_levels cases) |
+| Trap points, each resumed to the image of the uninterrupted run | 4,931 over 39 top-level cases (protection, binary32, watchpoint, interrupt, halt, abort) | at least 300 | `make test` (trap_*, fp_trap_* and trap_levels cases) |
 | Accumulators compared in all 80 bits against the model, by three readouts at n = 0, 31 and 48 at the end of each run and after an abort at the trap point | 4,432 trap points and 1,113 run ends, and after every ABORT of trap_abort and trap_abort_queues | every trap point (missed in trap_fir and trap_fir_piled, see the known issues) | `make test` (trap cases) |
-| Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case; a fault is detected in the cycle the testbench finds it the first fault of the oldest uncleared instruction, from the check reports at the unit boundaries and its own record of dispatches | interrupt and halt 20 cycles, protection 8 (1,615 traps timed), binary32 4 (609), watchpoint 4 (1,170), on the trap cases run alone on branch state before the merge of the register file and TCM timing | at most 32 | `make test` (trap_* and fp_trap_* cases and trap_levels; an assertion in nvp_trap_ctrl also bounds it) |
+| Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case; a fault is detected in the cycle the testbench finds it the first fault of the oldest uncleared instruction, from the check reports at the unit boundaries and its own record of dispatches | interrupt and halt 19 cycles, protection 5 (1,411 traps timed), binary32 4 (609), watchpoint 3 (1,034) | at most 32 | `make test` (trap_* and fp_trap_* cases and trap_levels; an assertion in nvp_trap_ctrl also bounds it) |
 | AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
 | AXI4 random traffic at the top level, every R beat and B against a byte memory model | 3,600 write and 3,648 read bursts (121,282 W and 137,585 R beats), no mismatch | no mismatch | `make test` (top-level cases axi_random_1 to _3) |
 | AXI4 refused bursts (FIXED over 16 beats included) and exclusive accesses | 9,733 refused beats and 5,131 SLVERR responses, no write reaching the TCM from a refused beat, exclusive accesses answered OKAY | as the specification states | `make test` (top-level case axi_errors) |
@@ -234,12 +235,12 @@ Rows from an earlier tree say so.
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,762 elements, no mismatch | bit-exact | `make test` (unit-fma) |
 | Unit, top-level, model and accuracy tests | 152 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
-| Bounded formal checks of the harness (issue, register file and trap at two lanes, four registers, two groups and a window of two slots) | tag order proved for every depth by abc pdr; read order and writes at depth 11, squash and abort at 12, element and group order at 16, the invariants that tie units and collectors to the records at 10; covers reached at a depth of 12: a full window, a squash and a bank shared by two units at step 4, a chain and a dispatch after a resume at step 7, a tag wrap at step 10; the same properties and `RequestWritten` in 200,000 random cycles in Verilator at the window of two slots (33,426 dispatches, 2,404 squashes) and, simulated but not proved, at the shipped window of 16 (67,865 dispatches, 2,192 squashes, 2,051 resumes and 119 restarts after an abort, every cover hit) | every task proved to its depth, every cover reached | `make formal`, and `make formal-sim` for the window of 16 |
+| Bounded formal checks of the harness (issue, register file and trap at two lanes, four registers, two groups and a window of two slots) | tag order proved for every depth by abc pdr; read order and writes at depth 11, squash and abort at 12, element and group order at 16, the invariants that tie units and collectors to the records at 10; covers reached at a depth of 12: a full window, a squash and a bank shared by two units at step 4, a dispatch after a resume at step 7, a chain at step 9, a tag wrap at step 10; the same properties and `RequestWritten` in 200,000 random cycles in Verilator at the window of two slots (30,903 dispatches, 2,414 squashes) and, simulated but not proved, at the shipped window of 16 (60,594 dispatches, 2,265 squashes, 2,135 resumes and 105 restarts after an abort, every cover hit) | every task proved to its depth, every cover reached | `make formal`, and `make formal-sim` for the window of 16 |
 | Induction of the read and write properties at two lanes, four registers, two groups and a window of four, one task per property | 142 of 142 tasks proved for every depth (47 with traps tied off, 48 with interrupts, HALT, unit faults, squashes and resumes free, 47 with ABORT as well), among them `ReadAfterWrite`, `WriteInOrder`, `RequestWritten`, `WriteOnce`, `WriteOwnGroup` and `WriteBehindHorizon` and the auxiliary invariants they rest on; 759 s at three tasks at a time beside two layouts | the first two invariants of the requirements proved with two lanes and four registers | `make formal-induction` |
 | Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on the RTL of commit cb94bf2, before the bank registers of nvp_vrf and nvp_tcm | 920,151 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,562 (250,000), nvp_mac 150,885 (160,000), nvp_fma 139,083 (150,000), nvp_lsu 108,973 (120,000), nvp_perm 70,443 (90,000), nvp_vrf 66,821 and 32 macros (70,000), nvp_issue 51,752 (70,000), nvp_tcm 48,068 and 32 macros, nvp_loop 34,890 and 3 macros, nvp_cmdq 17,953, nvp_trap 10,887 and nvp_count 3,771 (115,569 together, 120,000), 63 in the top level and reset synchronizer. On this tree `make synth UNIT=nvp_vrf` counts 93,777 cells (13,025 flops), over its budget (known issues), and `make synth UNIT=nvp_tcm` 44,402 | every unit within its budget | `make synth` |
 | Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on the RTL of commit cb94bf2 | +3.105 ns, from nvp_trap's commit pointer (`u_commit/head_o`) through nvp_issue and nvp_vrf into nvp_issue's next-group register (`next_o`), after gain buffering and with no wires | 0 ns or more | `make synth` |
 | Paths between units, for each of the 89 ordered pairs that a path connects, before placement at the slow corner, on the RTL of commit cb94bf2: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | 82 pairs pass, the tightest nvp_cmdq to nvp_issue (+0.073 ns, four hops). Seven fall short: nvp_trap to nvp_issue -2.895 ns (slack +3.105 ns, three hops through nvp_vrf), to nvp_fma -1.506, to nvp_mac -0.946, to nvp_perm -0.779, to nvp_cordic -0.635 (each three hops through nvp_vrf), to nvp_vrf -0.259 (two hops), and nvp_vrf to nvp_issue -0.665 (four hops through nvp_trap and nvp_lsu) | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` (fails on these pairs) |
-| Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (796 of 802) and 99.1% of branches (1,130 of 1,140); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/98.8%, nvp_vrf 100/100%, packages 100/92.9%; all 111 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
+| Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (809 of 815) and 99.1% of branches (1,140 of 1,150); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.2%, nvp_trap 100/98.8%, nvp_vrf 100/100%, packages 100/92.9%; all 111 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
 | Layout of nvp_count alone at 64 MHz (earlier tree) | 4,588 cells, 58,302 um2 at 49% utilization; setup +7.23 ns slow and +9.78 ns fast, hold +0.53 ns slow and +0.11 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_count` |
 | Layout of nvp_trap alone at 64 MHz (earlier tree) | 13,088 cells, 163,174 um2 at 47% utilization; setup +2.241 ns slow and +6.209 ns fast, hold +0.381 ns slow and +0.102 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_trap` |
 | Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on this tree's RTL) | every control output low during reset and known after it, 38 cycles; the netlist compiles in 73 s at 9.1 GB and runs in 59 s at 3.2 GB | every control output known | `make gate-reset` |
@@ -577,4 +578,4 @@ built yet, or a weakness that is known.
   enabled, so the specification contradicts itself there. A detection still
   pending when an interrupt, halt or abort trap is taken is dropped without a
   check, and a clear report for a tag the testbench does not hold is ignored.
-- CI took 40 minutes on commit 4c45140, against the half hour it aims at.
+- CI took 42 minutes on commit a189e08, against the half hour it aims at.
