@@ -1681,6 +1681,10 @@ Invariant                   Meaning
                             issued record still owes a write of it
 ``InvariantOneWriter``      At most one issued record owes a write of a given
                             register group
+``InvariantBankWrite``      A write held in nvp_vrf's bank registers is to a
+                            group whose ready bit is clear and that no issued
+                            record owes, because its ready bit is set only by
+                            ``wrdone_o`` one cycle after the grant
 ``InvariantQueue``          Each unit queue of nvp_issue holds tracked slots of
                             its own unit in age order, each with a group left to
                             issue
@@ -1688,7 +1692,8 @@ Invariant                   Meaning
                             group in the unit's collector and stand-in
 ``InvariantCollector``      A collector's count is its issued entries (full,
                             being sealed, or with their last reads in the bank
-                            registers) plus a request that holds grants, and each
+                            registers) plus a request that holds grants, the
+                            entries being sealed are below three, and each
                             entry holds an issued group of its unit that has not
                             been written, with the record's lanes, last flag and
                             dispatch fields, in program order
@@ -1826,9 +1831,9 @@ passes. Every assertion of a build is the target of one of its tasks, which we
 checked by listing the assertion cells of each build against the task
 targets.
 
-The plain tasks run on the build without traps, 47 in all, the ``trap_``
-tasks of the same names on the build with traps, 48 in all, and the
-``abort_`` tasks on the build with ABORT requests, 47 in all.
+The plain tasks run on the build without traps, 48 in all, the ``trap_``
+tasks of the same names on the build with traps, 49 in all, and the
+``abort_`` tasks on the build with ABORT requests, 48 in all.
 ``InvariantNoTrap`` only holds without traps, and ``InvariantTrapAbort`` only
 without ABORT requests. ``SquashUnlanded`` and ``SquashYoungEnd`` only run
 with traps, because nothing is squashed without them. ``ElementGroup`` is left
@@ -1850,6 +1855,9 @@ wall-clock time and the processor time that sby counted for it, as the target
 prints them. A later run of ``make formal-induction`` on the merged tree, with
 the harness and RTL of this tree, three tasks at a time beside two layouts,
 printed 142 passes in 759 s, and that is the time the README gives.
+With the bank registers of nvp_vrf, ``make formal-induction FORMAL_JOBS=4``
+beside ``make formal`` printed 145 passes in 642 s. The ``bank_write`` row is
+from that run, the others from the run above.
 
 ================================ ======================== =========== =========== ============
 Property                         Task                     No traps    Traps       Traps, ABORT
@@ -1871,6 +1879,7 @@ Property                         Task                     No traps    Traps     
 ``InvariantGroupOrder``          ``group_order``          16 s / 15 s 15 s / 15 s 13 s / 13 s
 ``InvariantReadyBits``           ``ready_bits``           19 s / 19 s 24 s / 23 s 22 s / 20 s
 ``InvariantOneWriter``           ``one_writer``           14 s / 14 s 17 s / 19 s 15 s / 15 s
+``InvariantBankWrite``           ``bank_write``           25 s / 21 s 16 s / 19 s 17 s / 20 s
 ``InvariantQueue``               ``queue``                16 s / 15 s 17 s / 17 s 16 s / 17 s
 ``InvariantQueueAfter``          ``queue_after``          31 s / 30 s 43 s / 41 s 38 s / 37 s
 ``InvariantCollector``           ``collector``            21 s / 21 s 27 s / 27 s 27 s / 27 s

@@ -20,6 +20,7 @@ record_flow state plain
 group_order state plain
 ready_bits state plain
 one_writer state plain
+bank_write state plain
 queue state plain
 queue_after state plain
 collector state plain
@@ -66,6 +67,7 @@ trap_record_flow state record_flow traps
 trap_group_order state group_order traps
 trap_ready_bits state ready_bits traps
 trap_one_writer state one_writer traps
+trap_bank_write state bank_write traps
 trap_queue state queue traps
 trap_queue_after state queue_after traps
 trap_collector state collector traps
@@ -114,6 +116,7 @@ abort_record_flow state record_flow aborts
 abort_group_order state group_order aborts
 abort_ready_bits state ready_bits aborts
 abort_one_writer state one_writer aborts
+abort_bank_write state bank_write aborts
 abort_queue state queue aborts
 abort_queue_after state queue_after aborts
 abort_collector state collector aborts
@@ -161,7 +164,7 @@ traps: read_rtlil induction_traps.il
 aborts: read_rtlil induction_abort.il
 
 # layers
-select -set state c:*InvariantTail c:*InvariantCommit c:*InvariantWindow c:*InvariantMirror c:*InvariantStopped c:*InvariantNoTrap c:*HorizonMatches c:*InvariantRecordTag c:*InvariantRecordInWindow c:*InvariantRecordLive c:*InvariantRecordGroups c:*InvariantRecordFields c:*InvariantRecordDone c:*InvariantRecordFlow c:*InvariantGroupOrder c:*InvariantReadyBits c:*InvariantOneWriter c:*InvariantQueue c:*InvariantQueueAfter c:*InvariantCollector c:*InvariantUnit c:*InvariantInFlight c:*InvariantDone c:*InvariantTrapPoint c:*InvariantTrapAbort c:*InvariantTrapQueue c:*InvariantTrapFault c:*InvariantTrapWhole c:*InvariantTrapResume c:*InvariantTrapMayTrap c:*InvariantTrapRemnant c:*InvariantTrapFaultHeld c:*InvariantTrapClearOrder c:*InvariantTrapUnitFault c:*InvariantLandedBehindHorizon c:*InvariantRecordLanes
+select -set state c:*InvariantTail c:*InvariantCommit c:*InvariantWindow c:*InvariantMirror c:*InvariantStopped c:*InvariantNoTrap c:*HorizonMatches c:*InvariantRecordTag c:*InvariantRecordInWindow c:*InvariantRecordLive c:*InvariantRecordGroups c:*InvariantRecordFields c:*InvariantRecordDone c:*InvariantRecordFlow c:*InvariantGroupOrder c:*InvariantReadyBits c:*InvariantOneWriter c:*InvariantBankWrite c:*InvariantQueue c:*InvariantQueueAfter c:*InvariantCollector c:*InvariantUnit c:*InvariantInFlight c:*InvariantDone c:*InvariantTrapPoint c:*InvariantTrapAbort c:*InvariantTrapQueue c:*InvariantTrapFault c:*InvariantTrapWhole c:*InvariantTrapResume c:*InvariantTrapMayTrap c:*InvariantTrapRemnant c:*InvariantTrapFaultHeld c:*InvariantTrapClearOrder c:*InvariantTrapUnitFault c:*InvariantLandedBehindHorizon c:*InvariantRecordLanes
 select -set operands c:*RequestWritten
 
 # property of the task
@@ -182,6 +185,7 @@ record_flow: select -set target c:*InvariantRecordFlow
 group_order: select -set target c:*InvariantGroupOrder
 ready_bits: select -set target c:*InvariantReadyBits
 one_writer: select -set target c:*InvariantOneWriter
+bank_write: select -set target c:*InvariantBankWrite
 queue: select -set target c:*InvariantQueue
 queue_after: select -set target c:*InvariantQueueAfter
 collector: select -set target c:*InvariantCollector

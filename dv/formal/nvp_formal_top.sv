@@ -1018,6 +1018,31 @@ module nvp_formal_top
   InvariantOneWriter :
   assert property (@(posedge clk_i) !rst_n || !writer_twice);
 
+  // A write in the bank registers has left its record but sets its ready bit
+  // only with wrdone, so until then the group stays pending and unowed
+  logic bank_write_bad;
+
+  always_comb begin
+    bank_write_bad = 1'b0;
+    for (int b = 0; b < NVP_BANKS; b++) begin
+      if (wrdone[b].valid) begin
+        reg_t r;
+        logic [GroupW-1:0] g;
+        r = reg_t'(wrdone[b].vreg);
+        g = GroupW'(wrdone[b].group);
+        if (ready[r][g]) bank_write_bad = 1'b1;
+        for (int j = 0; j < Slots; j++) begin
+          if (issued_q[j][g] && owes(j, r, int'(g), live_q, has_q, written_q, vd_q, dest_q)) begin
+            bank_write_bad = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  InvariantBankWrite :
+  assert property (@(posedge clk_i) !rst_n || !bank_write_bad);
+
   // A group in a collector entry or a unit job, checked against its record
   function automatic logic group_matches(nvp_tag_t tag, logic [NVP_GROUP_W-1:0] group,
                                          logic [Lanes-1:0] mask, logic last, int unsigned f);
@@ -1143,6 +1168,8 @@ module nvp_formal_top
       collect_ok = int'(collect_count) == int'(occupied_count) + int'(read_started) &&
           int'(collect_count) <= Entries && int'(collect_fill) < Entries &&
           int'(collect_head) < Entries &&
+          (!collect_read_seal || int'(collect_read_entry) < Entries) &&
+          (!collect_seal || int'(collect_seal_entry) < Entries) &&
           collect_fill == ring(collect_head, int'(occupied_count)) &&
           (!collect_read_seal || (!collect_full[collect_read_entry] &&
                                   ring(collect_read_entry, 1) == collect_fill)) &&
