@@ -191,12 +191,14 @@ rows.
 The test totals, the MAC utilization, trap point and trap entry rows and the
 rows of `make mutants`, `make formal` and `make coverage` are read from the
 logs of one CI run, `bash .ci/run` on a clean clone of commit a189e08, which
-has this tree's RTL and testbench; later commits changed the README only. The
+has this tree's RTL and testbench. Later commits changed the README, the
+test plan and the induction invariants of the formal harness, after which
+`make formal` passed its 10 tasks again outside CI. The
 other rows of `make test` keep their figures from the CI run on commit
 766383b, before the bank registers of nvp_vrf and nvp_tcm, nvp_perm's drain
 changes and the checks added since. Their cases passed in the run on commit
 a189e08, and each fails when its target is missed, but their figures were not
-read again. The `make formal-induction` row ran on commit a189e08 outside CI.
+read again. The `make formal-induction` row ran outside CI on this tree's RTL and harness.
 The `make synth` rows ran on the RTL of commit cb94bf2 and the `make
 gate-reset` row on earlier RTL. Rows from an earlier tree say so.
 
@@ -236,7 +238,7 @@ gate-reset` row on earlier RTL. Rows from an earlier tree say so.
 | Unit, top-level, model and accuracy tests | 152 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Bounded formal checks of the harness (issue, register file and trap at two lanes, four registers, two groups and a window of two slots) | tag order proved for every depth by abc pdr; read order and writes at depth 11, squash and abort at 12, element and group order at 16, the invariants that tie units and collectors to the records at 10; covers reached at a depth of 12: a full window, a squash and a bank shared by two units at step 4, a dispatch after a resume at step 7, a chain at step 9, a tag wrap at step 10; the same properties and `RequestWritten` in 200,000 random cycles in Verilator at the window of two slots (30,903 dispatches, 2,414 squashes) and, simulated but not proved, at the shipped window of 16 (60,594 dispatches, 2,265 squashes, 2,135 resumes and 105 restarts after an abort, every cover hit) | every task proved to its depth, every cover reached | `make formal`, and `make formal-sim` for the window of 16 |
-| Induction of the read and write properties at two lanes, four registers, two groups and a window of four, one task per property | 136 of 142 tasks proved for every depth; the induction step fails (not proved) for the auxiliary invariants `InvariantReadyBits` and `InvariantCollector` in each of the three builds (traps tied off, traps free, ABORT as well), whose base cases pass, since the harness has three collector entries and the register file's bank registers; `ReadAfterWrite`, `WriteInOrder`, `RequestWritten`, `WriteOnce`, `WriteOwnGroup` and `WriteBehindHorizon` are among the 136 but rest on the two that failed, so the first two invariants are not proved for every depth on this tree; 1,360 s at two tasks at a time beside the CI run | the first two invariants of the requirements proved with two lanes and four registers | `make formal-induction` (fails) |
+| Induction of the read and write properties at two lanes, four registers, two groups and a window of four, one task per property | 145 of 145 tasks proved for every depth (48 with traps tied off, 49 with interrupts, HALT, unit faults, squashes and resumes free, 48 with ABORT as well), among them `ReadAfterWrite`, `WriteInOrder`, `RequestWritten`, `WriteOnce`, `WriteOwnGroup` and `WriteBehindHorizon` and the auxiliary invariants they rest on, with `InvariantBankWrite` for writes held in the register file's bank registers; 642 s at four tasks at a time | the first two invariants of the requirements proved with two lanes and four registers | `make formal-induction FORMAL_JOBS=4` |
 | Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on the RTL of commit cb94bf2, before the bank registers of nvp_vrf and nvp_tcm | 920,151 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,562 (250,000), nvp_mac 150,885 (160,000), nvp_fma 139,083 (150,000), nvp_lsu 108,973 (120,000), nvp_perm 70,443 (90,000), nvp_vrf 66,821 and 32 macros (70,000), nvp_issue 51,752 (70,000), nvp_tcm 48,068 and 32 macros, nvp_loop 34,890 and 3 macros, nvp_cmdq 17,953, nvp_trap 10,887 and nvp_count 3,771 (115,569 together, 120,000), 63 in the top level and reset synchronizer. On this tree `make synth UNIT=nvp_vrf` counts 93,777 cells (13,025 flops), over its budget (known issues), and `make synth UNIT=nvp_tcm` 44,402 | every unit within its budget | `make synth` |
 | Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on the RTL of commit cb94bf2 | +3.105 ns, from nvp_trap's commit pointer (`u_commit/head_o`) through nvp_issue and nvp_vrf into nvp_issue's next-group register (`next_o`), after gain buffering and with no wires | 0 ns or more | `make synth` |
 | Paths between units, for each of the 89 ordered pairs that a path connects, before placement at the slow corner, on the RTL of commit cb94bf2: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | 82 pairs pass, the tightest nvp_cmdq to nvp_issue (+0.073 ns, four hops). Seven fall short: nvp_trap to nvp_issue -2.895 ns (slack +3.105 ns, three hops through nvp_vrf), to nvp_fma -1.506, to nvp_mac -0.946, to nvp_perm -0.779, to nvp_cordic -0.635 (each three hops through nvp_vrf), to nvp_vrf -0.259 (two hops), and nvp_vrf to nvp_issue -0.665 (four hops through nvp_trap and nvp_lsu) | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` (fails on these pairs) |
@@ -292,11 +294,7 @@ built yet, or a weakness that is known.
   write. With both, FIR utilization went from 93.9% to 93.6% and the
   biquads from 92.7% to 92.6% (rows under "Measured results"). The bounded
   depths of `make formal` were left as they were, so each covers fewer steps
-  of the longer pipeline. `make formal-induction` fails on the harness with three collector entries and
-  the bank registers: the induction step of `InvariantReadyBits` and
-  `InvariantCollector` fails in all three builds, so the requirements' first
-  two invariants are not proved for every depth on this tree (row under
-  "Measured results"). The bounded tasks of `make formal` pass.
+  of the longer pipeline.
 - Layout of nvp_vrf on commit 0cb897e, with `syn/layer_rc.tcl` and
   `syn/route_hold.tcl`: hold passes, but setup is -1.420 ns at the slow corner
   (timed flat), and the flow's report on the hierarchical database gives
