@@ -132,11 +132,11 @@ rows.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | nvp_mac, two lanes | 47,984 | 606,499 um2 | 48% | +4.516 / +7.005 ns | +0.379 / +0.100 ns | 0 | 0 | this tree, finished, passed, slacks read on the hierarchical database | `make pnr UNIT=nvp_mac NVP_PARAMS="Lanes 2"` |
 | nvp_perm, two lanes | 19,773 | 247,283 um2 | 48% | +3.156 / +6.110 ns | +0.374 / +0.150 ns | 0 | 0 | commit 0cb897e, RTL before the four-cycle squash drain of this tree, finished, passed | `make pnr UNIT=nvp_perm NVP_PARAMS="Lanes 2"` |
-| nvp_vrf, two lanes | 37,774 | 921,810 um2 | 49% | -1.420 / +3.916 ns | +0.412 / +0.151 ns | 0 | 0 | commit 0cb897e, RTL before the bank registers of this tree, finished, failed on setup at the slow corner, with the layer RC of `syn/layer_rc.tcl` and the hold repair after routing (`syn/route_hold.tcl`), which found -0.115 ns of hold after detailed routing, repaired it and routed again in the flow. The flow's own report on the hierarchical database gives -0.839 ns; the path was not read before the session's end | `make pnr UNIT=nvp_vrf NVP_PARAMS="Lanes 2"` |
-| nvp_tcm, full size | 49,849 before placement | | | +1.04 ns after global routing | | 53,021 after the second iteration | | commit d98ee34, RTL before the bank registers of this tree, banks placed by `syn/bank_macros.tcl`, global routing without overflow, stopped in the third iteration of detailed routing after about two hours of it, at the end of the session's time for layouts. The first attempt, with the flow's macro placer, was stopped in global routing with about 20,000 overflowing routing cells after 19 of 30 extra iterations | `make pnr UNIT=nvp_tcm` |
+| nvp_vrf, two lanes | 37,774 | 921,810 um2 | 49% | -1.420 / +3.916 ns | +0.412 / +0.151 ns | 0 | 0 | commit 0cb897e, RTL before the bank registers of this tree, finished, failed on setup at the slow corner, with the layer RC of `syn/layer_rc.tcl` and the hold repair after routing (`syn/route_hold.tcl`), which found -0.115 ns of hold after detailed routing, repaired it and routed again in the flow. The flow's own report on the hierarchical database gives -0.839 ns; the path was not read | `make pnr UNIT=nvp_vrf NVP_PARAMS="Lanes 2"` |
+| nvp_tcm, full size | 49,849 before placement | | | +1.04 ns after global routing | | 53,021 after the second iteration | | commit d98ee34, RTL before the bank registers of this tree, banks placed by `syn/bank_macros.tcl`, global routing without overflow, stopped in the third iteration of detailed routing after about two hours of it, when the time set for layouts ran out. The first attempt, with the flow's macro placer, was stopped in global routing with about 20,000 overflowing routing cells after 19 of 30 extra iterations | `make pnr UNIT=nvp_tcm` |
 | nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | this tree, finished, passed on the second attempt, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic NVP_PARAMS="Lanes 2"` |
 | nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma NVP_PARAMS="Lanes 2"` |
-| nvp_issue, two lanes and eight registers | 41,789 before placement | | | +0.07 ns after global routing | | 28,851 after the first iteration | | this tree, global routing without overflow, stopped in the second iteration of detailed routing after 57 minutes of it, at the end of the session's time for layouts | `make pnr UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"` |
+| nvp_issue, two lanes and eight registers | 41,789 before placement | | | +0.07 ns after global routing | | 28,851 after the first iteration | | this tree, global routing without overflow, stopped in the second iteration of detailed routing after 57 minutes of it, when the time set for layouts ran out | `make pnr UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"` |
 | nvp_cmdq, full size | 27,203 | 380,166 um2 | 53% | +0.178 / +4.575 ns | +0.419 / +0.103 ns | 0 | 0 | this tree (commit 0cb897e), finished, passed | `make pnr UNIT=nvp_cmdq` |
 | nvp_loop, full size | 52,083 | 915,669 um2 | 51% | +1.291 / +5.391 ns | +0.007 / +0.040 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 86 minutes) | `make pnr UNIT=nvp_loop` |
 | nvp_lsu, two lanes | | | | | | | | not run | `make pnr UNIT=nvp_lsu NVP_PARAMS="Lanes 2"` |
