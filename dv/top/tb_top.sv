@@ -229,18 +229,18 @@ module tb_top
   logic [63:0] tag_instr_q  [2**NVP_TAG_W];
   logic        tag_resumed_q[2**NVP_TAG_W];
 
-  assign dispatch_uop = u_dut.u_issue.disp_i.uop;
+  assign dispatch_uop = u_dut.disp.uop;
 
   always_ff @(posedge clk_i) begin
-    if (u_dut.u_issue.disp_valid_i && u_dut.u_issue.disp_ready_o) begin
-      tag_instr_q[u_dut.u_issue.dispatched_o.tag] <= {
+    if (dispatch_valid_o) begin
+      tag_instr_q[dispatch_tag_o] <= {
         dispatch_uop.unit, dispatch_uop.func, dispatch_uop.vd, dispatch_uop.vs1,
         dispatch_uop.vs2, dispatch_uop.vs3, dispatch_uop.ar, dispatch_uop.acc, dispatch_uop.src,
         dispatch_uop.rnd_en, dispatch_uop.rnd, dispatch_uop.sat_en, dispatch_uop.sat,
         dispatch_uop.postmod, dispatch_uop.wb, dispatch_uop.shift, dispatch_uop.q15,
         dispatch_uop.amode, dispatch_uop.circ, dispatch_uop.log2n, dispatch_uop.imm
       };
-      tag_resumed_q[u_dut.u_issue.dispatched_o.tag] <= u_dut.u_issue.disp_i.resume.resumed;
+      tag_resumed_q[dispatch_tag_o] <= dispatch_resumed_o;
     end
   end
 
@@ -270,8 +270,8 @@ module tb_top
   assign dispatch_tag_o         = u_dut.dispatched.tag;
   assign dispatch_groups_o      = u_dut.dispatched.groups;
   assign dispatch_may_trap_o    = u_dut.dispatched.may_trap;
-  assign dispatch_unit_o        = u_dut.disp.uop.unit;
-  assign dispatch_func_o        = u_dut.disp.uop.func;
+  assign dispatch_unit_o        = dispatch_uop.unit;
+  assign dispatch_func_o        = dispatch_uop.func;
   assign dispatch_trap_enable_o = u_dut.disp.mode.trap_ovf || u_dut.disp.mode.trap_inv;
   assign dispatch_rejected_o    = u_dut.disp.uop.rejected;
   assign dispatch_resumed_o     = u_dut.disp.resume.resumed;
