@@ -192,8 +192,10 @@ The test totals, the MAC utilization, trap point and trap entry rows and the
 rows of `make mutants`, `make formal` and `make coverage` are read from the
 logs of one CI run, `bash .ci/run` on a clean clone of commit a189e08, which
 has this tree's RTL and testbench. Later commits changed the README, the
-test plan and the induction invariants of the formal harness, after which
-`make formal` passed its 10 tasks again outside CI. The
+test plan, the induction invariants of the formal harness, after which `make
+formal` passed its 10 tasks again outside CI, and the nets from which the
+top-level harness fills its dispatch table (the same nets under nvp_top's
+names), after which ten trap, random and mixed cases and `make lint` passed. The
 other rows of `make test` keep their figures from the CI run on commit
 766383b, before the bank registers of nvp_vrf and nvp_tcm, nvp_perm's drain
 changes and the checks added since. Their cases passed in the run on commit
