@@ -1,4 +1,4 @@
-# RAM banks of nvp_vrf and nvp_tcm in columns of back-to-back pairs
+# RAM banks of nvp_vrf and nvp_tcm in columns of pairs
 
 # Kept in a proc, because the flow sources this file into the scope that
 # holds its own halo variables.
@@ -35,12 +35,31 @@ proc place_banks {} {
   # unit's ports all reach logic without crossing a bank. We take the fewest
   # columns of pairs that leave every channel room for ten rows of cells
   # between the halos.
-  set gap [expr {2 * $row_height}]
+  #
+  # With NVP_BANK_CHANNEL_ROWS set, the two macros of a pair face each other
+  # instead (lower MX, upper R0) across a channel of that many rows between
+  # their halos. nvp_tcm uses this, because both macros of a bank take the
+  # same address, data and mask nets from the bank's registers, and those
+  # then sit in the one channel between the two pin rows. The pairs stand
+  # back to back, so the channels between pairs face no pins and need only
+  # their halos and two rows.
+  set facing [info exists ::env(NVP_BANK_CHANNEL_ROWS)]
+  if {$facing} {
+    set gap [expr {2 * $halo_y + $::env(NVP_BANK_CHANNEL_ROWS) * $row_height}]
+    set gap [expr {$gap + ($row_height - ($height + $gap) % $row_height) % $row_height}]
+    set lower_orient MX
+    set upper_orient R0
+    set min_channel_y [expr {2 * $halo_y + 2 * $row_height}]
+  } else {
+    set gap [expr {2 * $row_height}]
+    set lower_orient R0
+    set upper_orient MX
+    set min_channel_y [expr {2 * $halo_y + 10 * $row_height}]
+  }
   set pair_height [expr {2 * $height + $gap}]
   set pairs [expr {$count / 2}]
   set core_width [expr {[$core xMax] - [$core xMin]}]
   set core_height [expr {[$core yMax] - [$core yMin]}]
-  set min_channel_y [expr {2 * $halo_y + 10 * $row_height}]
   set min_channel_x [expr {2 * $halo_x + 10 * $row_height}]
   set columns 0
   for {set try 1} {$try <= $pairs} {incr try} {
@@ -69,14 +88,20 @@ proc place_banks {} {
     set upper_y [expr {$y + $height + $gap}]
 
     place_macro -macro_name [lindex $banks [expr {2 * $pair}]] \
-      -location [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]] -orientation R0
+      -location [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]] -orientation $lower_orient
     place_macro -macro_name [lindex $banks [expr {2 * $pair + 1}]] \
-      -location [list [expr {double($x) / $dbu}] [expr {double($upper_y) / $dbu}]] -orientation MX
+      -location [list [expr {double($x) / $dbu}] [expr {double($upper_y) / $dbu}]] -orientation $upper_orient
 
-    # halo and the gap inside the pair
-    odb::dbBlockage_create $block \
-      [expr {max($x - $halo_x, [$core xMin])}] [expr {$y - $halo_y}] \
-      [expr {min($x + $width + $halo_x, [$core xMax])}] [expr {$upper_y + $height + $halo_y}]
+    # halos, and the gap inside a back-to-back pair
+    set left [expr {max($x - $halo_x, [$core xMin])}]
+    set right [expr {min($x + $width + $halo_x, [$core xMax])}]
+    if {$facing} {
+      odb::dbBlockage_create $block $left [expr {$y - $halo_y}] $right [expr {$y + $height + $halo_y}]
+      odb::dbBlockage_create $block $left [expr {$upper_y - $halo_y}] $right \
+        [expr {$upper_y + $height + $halo_y}]
+    } else {
+      odb::dbBlockage_create $block $left [expr {$y - $halo_y}] $right [expr {$upper_y + $height + $halo_y}]
+    }
   }
 
   # Every pin row must cross a Metal2 track, else the router finds no access

@@ -86,6 +86,16 @@ ifneq ($(filter $(DESIGN_NAME),nvp_vrf nvp_tcm),)
 export MACRO_PLACEMENT_TCL = $(NVP_ROOT)/syn/bank_macros.tcl
 endif
 
+# In columns of back-to-back pairs, nvp_tcm left 21 rows of cells between two
+# facing pin rows of different banks, and those rows filled up: the hold
+# buffers at the macro pins could not be placed after global routing. So the
+# two macros of each bank face each other across a channel of 32 rows, where
+# the bank's registers and read select sit, and the halo is cut to 10 um.
+ifeq ($(DESIGN_NAME),nvp_tcm)
+export NVP_BANK_CHANNEL_ROWS = 32
+export MACRO_PLACE_HALO = 10 10
+endif
+
 # Units alone have thousands of ports, more than the default pin spacing fits
 # on the edge of a die sized for their cells.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
