@@ -201,6 +201,7 @@ module nvp_loop
       .rst_ni (rst_ni),
       .en_i   (ram_en),
       .we_i   (ram_we),
+      .re_i   (!ram_we),
       .addr_i (ram_addr),
       .wdata_i(write_parked ? parked_uop_q : fetch_uop_i),
       .wmask_i({UopW{1'b1}}),

@@ -2,6 +2,9 @@
 // RM_IHPSG13_1P_64x64_c2_bm_bist (loop buffer, in 64-bit slices)
 //
 // Read data appears in the cycle after the read and holds until the next read.
+// en_i, we_i and re_i go straight to A_MEN, A_WEN and A_REN, so that a caller
+// can drive each pin from a flop of its own. The macro ignores we_i and re_i
+// while en_i is low, and a write with re_i set (write-through) is not used.
 `include "nvp_assert.svh"
 
 module nvp_ram_1p #(
@@ -16,6 +19,7 @@ module nvp_ram_1p #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             en_i,
     input  logic             we_i,
+    input  logic             re_i,
     input  logic [AddrW-1:0] addr_i,
     input  logic [Width-1:0] wdata_i,
     input  logic [Width-1:0] wmask_i,
@@ -27,8 +31,8 @@ module nvp_ram_1p #(
     RM_IHPSG13_1P_1024x32_c2_bm_bist u_macro (
         .A_CLK      (clk_i),
         .A_MEN      (en_i),
-        .A_WEN      (en_i && we_i),
-        .A_REN      (en_i && !we_i),
+        .A_WEN      (we_i),
+        .A_REN      (re_i),
         .A_ADDR     (addr_i),
         .A_DIN      (wdata_i),
         .A_DLY      (1'b1),
@@ -62,8 +66,8 @@ module nvp_ram_1p #(
       RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
           .A_CLK      (clk_i),
           .A_MEN      (en_i),
-          .A_WEN      (en_i && we_i),
-          .A_REN      (en_i && !we_i),
+          .A_WEN      (we_i),
+          .A_REN      (re_i),
           .A_ADDR     (addr_i),
           .A_DIN      (wdata_pad[tile*64+:64]),
           .A_DLY      (1'b1),
@@ -93,14 +97,15 @@ module nvp_ram_1p #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (en_i && !we_i) begin
+    if (en_i && re_i) begin
       rdata_q <= mem_q[addr_i];
     end
   end
 
   assign rdata_o = rdata_q;
 
-  `NVP_ASSERT_KNOWN(ControlKnown, {en_i, we_i})
+  `NVP_ASSERT_KNOWN(ControlKnown, {en_i, we_i, re_i})
+  `NVP_ASSERT(NoWriteThrough, !(en_i && we_i && re_i))
 `endif
 
 endmodule

@@ -4,10 +4,10 @@
 // with word w in bank w mod 16 at row w / 16. A free-running phase counter
 // gives phase 0 of every four cycles on every bank to the AXI slave, used or
 // not, and the other three to the core, so core timing never depends on DMA.
-// Every macro pin comes from a flop of this unit, through the select between
-// the core and the AXI slot at most: a core access is granted a cycle ahead of
-// its phase and held in a register stage, and the slave plans its slot in
-// phase 3 and takes its read data in phase 1.
+// Every macro pin comes from a flop of this unit, through one select at most:
+// a core access is granted a cycle ahead of its phase and held in a register
+// stage, and the slave plans its slot in phase 3 and takes its read data in
+// phase 1.
 `include "nvp_assert.svh"
 
 module nvp_tcm
@@ -69,6 +69,11 @@ module nvp_tcm
   localparam int unsigned Macros = NVP_TCM_MACROS;
   localparam int unsigned MacroAddrW = NVP_TCM_MACRO_W;
   localparam int unsigned SelectW = NVP_TCM_SELECT_W;
+  localparam int unsigned Beats = NVP_AXI_BEATS;
+
+  if (Beats != 8) begin : g_bad_beats
+    $error("nvp_tcm: the write data select is written out for eight ring entries");
+  end
 
   // Bank slot phase
   logic [1:0] phase_q;
@@ -88,12 +93,16 @@ module nvp_tcm
   assign core_gnt_o  = grant_phase ? core_req_i : '0;
 
   // AXI slave
-  logic [NVP_TCM_BANKS-1:0][       Macros-1:0] axi_en;
-  logic [NVP_TCM_BANKS-1:0]                    axi_we;
-  logic [NVP_TCM_BANKS-1:0][NVP_TCM_ROW_W-1:0] axi_row;
-  logic [NVP_TCM_BANKS-1:0][             31:0] axi_wdata;
-  logic [NVP_TCM_BANKS-1:0][             31:0] axi_wmask;
-  logic [NVP_TCM_BANKS-1:0][             31:0] axi_rdata;
+  logic [NVP_TCM_BANKS-1:0][        Macros-1:0] axi_en;
+  logic [NVP_TCM_BANKS-1:0]                     axi_we;
+  logic [NVP_TCM_BANKS-1:0]                     axi_re;
+  logic [NVP_TCM_BANKS-1:0][ NVP_TCM_ROW_W-1:0] axi_row;
+  logic [NVP_TCM_BANKS-1:0][              31:0] axi_rdata;
+  logic [NVP_TCM_BANKS-1:0][         Beats-1:0] axi_entry;
+
+  // ring entries, one 64-bit word and its strobes each
+  logic [        Beats-1:0][NVP_AXI_DATA_W-1:0] entry_data;
+  logic [        Beats-1:0][NVP_AXI_STRB_W-1:0] entry_strb;
 
   nvp_tcm_axi u_axi (
       .clk_i          (clk_i),
@@ -138,17 +147,21 @@ module nvp_tcm
       .s_axi_rready_i (s_axi_rready_i),
       .bank_en_o      (axi_en),
       .bank_we_o      (axi_we),
+      .bank_re_o      (axi_re),
       .bank_row_o     (axi_row),
-      .bank_wdata_o   (axi_wdata),
-      .bank_wmask_o   (axi_wmask),
-      .bank_rdata_i   (axi_rdata)
+      .bank_rdata_i   (axi_rdata),
+      .bank_entry_o   (axi_entry),
+      .entry_data_o   (entry_data),
+      .entry_strb_o   (entry_strb)
   );
 
   // Banks
   for (genvar b = 0; b < NVP_TCM_BANKS; b++) begin : g_bank
+    localparam int unsigned Half = b % 2;
     logic                        core_slot_q;
     logic [    Macros-1:0]       core_en_q;
     logic                        core_we_q;
+    logic                        core_re_q;
     logic [   SelectW-1:0]       core_macro_q;
     logic [MacroAddrW-1:0]       core_addr_q;
     logic [          31:0]       core_wdata_q;
@@ -156,12 +169,15 @@ module nvp_tcm
     logic [   SelectW-1:0]       macro_q;
     logic [    Macros-1:0][31:0] macro_rdata;
     logic                        write;
+    logic                        read;
     logic [MacroAddrW-1:0]       addr;
     logic [          31:0]       wdata;
+    logic [           3:0]       strobes;
     logic [          31:0]       wmask;
+    logic [     Beats-1:0][35:0] entry_half;
 
-    // Each bank has its own copy of the slot select, which fans out to about
-    // fifty macro pins. The keep stops synthesis from merging the sixteen
+    // Each bank has its own copy of the slot select, which fans out to 26
+    // macro pins. The keep stops synthesis from merging the sixteen
     // copies back into one flop.
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,6 +193,7 @@ module nvp_tcm
       if (!rst_ni) begin
         core_en_q <= '0;
         core_we_q <= 1'b0;
+        core_re_q <= 1'b0;
         read_q    <= 1'b0;
         macro_q   <= '0;
       end else begin
@@ -184,6 +201,7 @@ module nvp_tcm
           core_en_q[m] <= core_gnt_o[b] && (core_row_i[b][NVP_TCM_ROW_W-1-:SelectW] == SelectW'(m));
         end
         core_we_q <= core_we_i[b];
+        core_re_q <= !core_we_i[b];
         read_q <= core_en_q != '0 && !core_we_q;
         if (core_en_q != '0 && !core_we_q) begin
           macro_q <= core_macro_q;
@@ -199,9 +217,38 @@ module nvp_tcm
 
     // Core or AXI slot
     assign write = core_slot_q ? core_we_q : axi_we[b];
+    assign read  = core_slot_q ? core_re_q : axi_re[b];
     assign addr  = core_slot_q ? core_addr_q : axi_row[b][MacroAddrW-1:0];
-    assign wdata = core_slot_q ? core_wdata_q : axi_wdata[b];
-    assign wmask = core_slot_q ? '1 : axi_wmask[b];
+
+    // Write data and strobes. A ring entry is selected in the AXI slot alone,
+    // so the core's word is the default and needs no select of its own. The
+    // case is parallel, because a priority chain would put eight levels of
+    // multiplexer in front of the pins, and that is safe only because the
+    // entry mask is one-hot (OneEntryPerBank in nvp_tcm_axi). unique0 would
+    // say the same, but Verilator checks it on the random flops before reset.
+    for (genvar e = 0; e < Beats; e++) begin : g_entry
+      assign entry_half[e] = {entry_data[e][32*Half+:32], entry_strb[e][4*Half+:4]};
+    end
+
+    always_comb begin
+      {wdata, strobes} = {core_wdata_q, 4'hf};
+      (* parallel_case *)
+      case (1'b1)
+        axi_entry[b][0]: {wdata, strobes} = entry_half[0];
+        axi_entry[b][1]: {wdata, strobes} = entry_half[1];
+        axi_entry[b][2]: {wdata, strobes} = entry_half[2];
+        axi_entry[b][3]: {wdata, strobes} = entry_half[3];
+        axi_entry[b][4]: {wdata, strobes} = entry_half[4];
+        axi_entry[b][5]: {wdata, strobes} = entry_half[5];
+        axi_entry[b][6]: {wdata, strobes} = entry_half[6];
+        axi_entry[b][7]: {wdata, strobes} = entry_half[7];
+        default: ;
+      endcase
+    end
+
+    for (genvar k = 0; k < 4; k++) begin : g_byte
+      assign wmask[8*k+:8] = {8{strobes[k]}};
+    end
 
     for (genvar m = 0; m < Macros; m++) begin : g_macro
       nvp_ram_1p #(
@@ -212,6 +259,7 @@ module nvp_tcm
           .rst_ni (rst_ni),
           .en_i   (core_slot_q ? core_en_q[m] : axi_en[b][m]),
           .we_i   (write),
+          .re_i   (read),
           .addr_i (addr),
           .wdata_i(wdata),
           .wmask_i(wmask),
@@ -227,6 +275,7 @@ module nvp_tcm
 
     `NVP_ASSERT(SlotFollowsPhase, core_slot_q == (phase_q != 2'd0))
     `NVP_ASSERT(CoreStageInCoreSlot, core_en_q != '0 |-> core_slot_q)
+    `NVP_ASSERT(EntryInAxiSlot, axi_entry[b] != '0 |-> !core_slot_q)
   end
 
   // The checks sample rst_ni through disable iff, beside the asynchronous

@@ -60,10 +60,14 @@ module nvp_tcm_axi
     // banks in the AXI slot, held from the plan to the next plan
     output logic [NVP_TCM_BANKS-1:0][NVP_TCM_MACROS-1:0] bank_en_o,
     output logic [NVP_TCM_BANKS-1:0]                     bank_we_o,
+    output logic [NVP_TCM_BANKS-1:0]                     bank_re_o,
     output logic [NVP_TCM_BANKS-1:0][ NVP_TCM_ROW_W-1:0] bank_row_o,
-    output logic [NVP_TCM_BANKS-1:0][              31:0] bank_wdata_o,
-    output logic [NVP_TCM_BANKS-1:0][              31:0] bank_wmask_o,
-    input  logic [NVP_TCM_BANKS-1:0][              31:0] bank_rdata_i
+    input  logic [NVP_TCM_BANKS-1:0][              31:0] bank_rdata_i,
+
+    // ring entry that each bank writes, set in the slot alone
+    output logic [NVP_TCM_BANKS-1:0][ NVP_AXI_BEATS-1:0] bank_entry_o,
+    output logic [NVP_AXI_BEATS-1:0][NVP_AXI_DATA_W-1:0] entry_data_o,
+    output logic [NVP_AXI_BEATS-1:0][NVP_AXI_STRB_W-1:0] entry_strb_o
 );
 
   localparam int unsigned Beats = NVP_AXI_BEATS;
@@ -110,8 +114,6 @@ module nvp_tcm_axi
   logic          [       Beats-1:0]                     write_valid;
   nvp_axi_beat_t [       Beats-1:0]                     write_beat;
   logic          [       Beats-1:0][NVP_AXI_BEAT_W-1:0] write_entry;
-  logic          [       Beats-1:0][NVP_AXI_DATA_W-1:0] entry_data;
-  logic          [       Beats-1:0][NVP_AXI_STRB_W-1:0] entry_strb;
   logic          [NVP_AXI_BEAT_W:0]                     read_count;
   logic          [NVP_AXI_BEAT_W:0]                     write_count;
   logic                                                 write_all_planned;
@@ -158,8 +160,8 @@ module nvp_tcm_axi
       .plan_count_i     (write_count),
       .all_planned_i    (write_all_planned),
       .slot_i           (slot),
-      .entry_data_o     (entry_data),
-      .entry_strb_o     (entry_strb)
+      .entry_data_o     (entry_data_o),
+      .entry_strb_o     (entry_strb_o)
   );
 
   // Slot plan
@@ -251,13 +253,14 @@ module nvp_tcm_axi
 
   assign write_all_planned = write_take == write_valid;
 
-  // Bank settings for the slot. A written bank keeps its ring entry one-hot,
+  // Bank settings for the slot. A written bank gets its ring entry one-hot,
   // so that each flop drives the data and strobe select of one entry alone.
   logic [Banks-1:0]                     read_en_d;
   logic [Banks-1:0]                     write_en_d;
   logic [Banks-1:0][ NVP_TCM_ROW_W-1:0] row_d;
   logic [Banks-1:0][         Beats-1:0] entry_d;
   logic [Banks-1:0][NVP_TCM_MACROS-1:0] enable_d;
+  logic [Banks-1:0]                     read_en_q;
   logic [Banks-1:0]                     write_en_q;
   logic [Banks-1:0][ NVP_TCM_ROW_W-1:0] row_q;
   logic [Banks-1:0][         Beats-1:0] entry_q;
@@ -287,47 +290,35 @@ module nvp_tcm_axi
     end
   end
 
+  // The entries are cleared after the slot, so that nvp_tcm can use them as
+  // the select lines of the write data with the core's data as default.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_first_q <= 1'b0;
+      read_en_q <= '0;
       write_en_q <= '0;
       row_q <= '0;
       entry_q <= '0;
       enable_q <= '0;
-    end else if (plan) begin
-      write_first_q <= !write_first_q;
-      write_en_q <= write_en_d;
-      row_q <= row_d;
-      entry_q <= entry_d;
-      enable_q <= enable_d;
+    end else begin
+      entry_q <= '0;
+      if (plan) begin
+        write_first_q <= !write_first_q;
+        read_en_q <= read_en_d;
+        write_en_q <= write_en_d;
+        row_q <= row_d;
+        entry_q <= entry_d;
+        enable_q <= enable_d;
+      end
     end
   end
 
   // Banks in phase 0. nvp_tcm passes these on in the slot alone.
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
-    localparam int unsigned Half = b % 2;
-    logic [ 3:0] strobes;
-    logic [31:0] data;
-
-    always_comb begin
-      strobes = '0;
-      data = '0;
-      for (int e = 0; e < Beats; e++) begin
-        if (entry_q[b][e]) begin
-          strobes = strobes | entry_strb[e][4*Half+:4];
-          data = data | entry_data[e][32*Half+:32];
-        end
-      end
-    end
-
-    assign bank_en_o[b] = enable_q[b];
-    assign bank_we_o[b] = write_en_q[b];
-    assign bank_row_o[b] = row_q[b];
-    assign bank_wdata_o[b] = data;
-    for (genvar k = 0; k < 4; k++) begin : g_byte
-      assign bank_wmask_o[b][8*k+:8] = {8{strobes[k]}};
-    end
-  end
+  assign bank_en_o = enable_q;
+  assign bank_we_o = write_en_q;
+  assign bank_re_o = read_en_q;
+  assign bank_row_o = row_q;
+  assign bank_entry_o = entry_q;
 
 `ifndef SYNTHESIS
   logic row_clash;
@@ -363,8 +354,10 @@ module nvp_tcm_axi
   `NVP_ASSERT(BankReadOrWrite, (read_en_d & write_en_d) == '0)
   for (genvar b = 0; b < Banks; b++) begin : g_check
     `NVP_ASSERT(OneEntryPerBank, $onehot0(entry_q[b]))
-    `NVP_ASSERT(EntryOnWrite, write_en_q[b] == (entry_q[b] != '0))
+    `NVP_ASSERT(EntryOnWrite, slot |-> write_en_q[b] == (entry_q[b] != '0))
+    `NVP_ASSERT(EntryInSlotOnly, !slot |-> entry_q[b] == '0)
     `NVP_ASSERT(OneMacroPerBank, $onehot0(enable_q[b]))
+    `NVP_ASSERT(ReadEnableOnRead, read_en_q[b] == (enable_q[b] != '0 && !write_en_q[b]))
   end
   `NVP_ASSERT(ReadPriorityTakesAll,
               plan && !write_first_q && (read_clash & read_valid) == '0 |-> read_take == read_valid)

@@ -66,9 +66,27 @@ read_slang -DSYNTHESIS -DNVP_USE_MACROS -f rtl/nvp.f --top nvp_tcm
 hierarchy -check -top nvp_tcm
 proc
 flatten
+opt_expr -mux_bool
 opt_clean -purge
 select -set tcm_stop t:$*dff* t:RM_*
 select -set tcm_cone i:* w:clk_i %d %co*:@tcm_stop
 select -assert-count 32 t:RM_IHPSG13_1P_1024x32_c2_bm_bist
 select -assert-any @tcm_cone t:$*dff* %i
 select -assert-none @tcm_cone t:RM_* %i
+
+# Back from the same pins, the cone up to the flops may hold multiplexers and
+# nothing else, and no multiplexer may take an input from another, so each
+# pin is a flop or one select between flops whose select lines are flops too.
+# opt_expr -mux_bool above turns a multiplexer with a constant 0 or 1 input
+# into the AND or OR it stands for, which then fails the first test. A_CLK
+# must be clk_i, and the BIST and delay pins must be tied to constants.
+select -set tcm_pins t:RM_IHPSG13_1P_1024x32_c2_bm_bist %ci1:-RM_IHPSG13_1P_1024x32_c2_bm_bist[A_CLK]
+select -set tcm_drive @tcm_pins %ci*:@tcm_stop
+select -set tcm_selects @tcm_pins %ci1 t:$mux t:$pmux %u %i
+select -assert-any @tcm_selects
+select -assert-none @tcm_drive i:* %i
+select -assert-none @tcm_drive t:* %i t:$mux t:$pmux %u t:$*dff* %u t:RM_* %u %d
+select -assert-none @tcm_selects %ci1 @tcm_selects %d %ci1 t:* %i t:$*dff* %d
+select -assert-count 1 t:RM_IHPSG13_1P_1024x32_c2_bm_bist %ci1:+RM_IHPSG13_1P_1024x32_c2_bm_bist[A_CLK] w:* %i
+select -assert-count 1 t:RM_IHPSG13_1P_1024x32_c2_bm_bist %ci1:+RM_IHPSG13_1P_1024x32_c2_bm_bist[A_CLK] w:clk_i %i
+select -assert-none t:RM_IHPSG13_1P_1024x32_c2_bm_bist %ci1:+RM_IHPSG13_1P_1024x32_c2_bm_bist[A_DLY,A_BIST_CLK,A_BIST_EN,A_BIST_MEN,A_BIST_WEN,A_BIST_REN,A_BIST_ADDR,A_BIST_DIN,A_BIST_BM] w:* %i
