@@ -20,16 +20,16 @@ depends on DMA traffic, and nvp_lsu can schedule its bank queues as if the AXI
 port did not exist. The AXI slave, on its side, needs a buffer to cover the
 three cycles in which it cannot reach the banks.
 
-Every input pin of every macro (enable, write enable, address, data and bit
-mask) is driven from a flop of nvp_tcm, through the select between the core
-and the AXI slot at most. The core's requests come from the bank queues of
-nvp_lsu, in another unit, and a path from there into the macro pins would
-have to cross the unit boundary and the select in the same cycle. So both
-sides work a cycle ahead of the bank access. nvp_tcm grants a core request
-in the cycle before the access and loads it into a register stage of its
-own, per bank: one enable per macro (``core_en_q``), the write bit, the macro
-address and the write data. The banks are driven from that stage in the next
-cycle, and read data comes back in the cycle after the access, two cycles
+Every input pin of every macro is driven from a flop of nvp_tcm, either
+directly or through one select between flops whose select lines are flops
+as well (see "Macro pins" below). The core's requests come from the bank
+queues of nvp_lsu, in another unit, and a path from there into the macro
+pins would have to cross the unit boundary and the select in the same cycle.
+So both sides work a cycle ahead of the bank access. nvp_tcm grants a core
+request in the cycle before the access and loads it into a register stage of
+its own, per bank: one enable per macro (``core_en_q``), a write bit and a
+read bit, the macro address and the write data. The banks are driven from
+that stage in the next cycle, and read data comes back in the cycle after the access, two cycles
 after the grant. A grant is given only in a cycle whose next cycle is a core
 phase, so nothing is granted in phase 3 and the AXI slot stays free on every
 bank. The slave likewise plans each slot one cycle ahead:
@@ -50,10 +50,50 @@ Phase   Core                          Slave
 ======= ============================= ====================================
 
 The slot select is a flop per bank (``core_slot_q``), set for phases 1 to 3,
-which picks the core stage or the plan registers for every pin of the bank's
-two macros. It drives about fifty pins, and one shared flop would drive more
-than 800, so each bank has its own copy. The copies carry a keep attribute,
-because synthesis would otherwise merge flops with the same input into one.
+which picks the core stage or the plan registers for the enables and the
+address of the bank's two macros. It drives 14 selects (two macro enables,
+the write and read bits and ten address bits), and one shared flop would
+drive 224, so each bank has its own copy. The copies carry a keep
+attribute, because synthesis would otherwise merge flops with the same input
+into one.
+
+Macro pins
+----------
+
+The table lists where each input pin of a bank's macros comes from. The
+enables and the address are 2-to-1 selects on ``core_slot_q``. The write data
+and the bit mask are chosen by the bank's ring entry mask from the plan
+(``entry_q`` in ``nvp_tcm_axi``), which is one-hot in the slot of a written
+bank and zero in every other cycle, so the core's word is the default and
+one 9-to-1 select covers both owners.
+
+=============== ============================== ==================================
+Pin             Phases 1 to 3 (core)           Phase 0 (AXI slot)
+=============== ============================== ==================================
+A_MEN           ``core_en_q``, one per macro   ``enable_q``, one per macro
+A_WEN           ``core_we_q``                  ``write_en_q``
+A_REN           ``core_re_q``                  ``read_en_q``
+A_ADDR          ``core_addr_q``                low ten bits of ``row_q``
+A_DIN           ``core_wdata_q``               bank's half of the entry's
+                                               ``data_q`` (``core_wdata_q`` if
+                                               the bank is not written)
+A_BM            all ones                       bank's four strobes of the
+                                               entry's ``strb_q``, each for
+                                               eight bits (all ones if the bank
+                                               is not written)
+A_CLK           ``clk_i``                      ``clk_i``
+A_DLY           1                              1
+A_BIST_*        0                              0
+=============== ============================== ==================================
+
+The read and write bits are flops of their own, rather than an AND of the
+enable and one write bit inside ``nvp_ram_1p``, and the macro ignores them
+while A_MEN is low, so the core stage loads them on every cycle whether or
+not the bank is granted. Write-through (A_WEN and A_REN both high) is never
+used, which the model in ``nvp_ram_1p`` asserts. The data select is written
+as a case with the ``parallel_case`` attribute, so that synthesis gets one
+level of select in place of a chain of eight, and it relies on the one-hot
+entry mask that ``OneEntryPerBank`` asserts.
 
 Read data has to be captured in phase 1, because a core read in that phase
 replaces the macro's output in the next cycle. The core's phase-1 access is
@@ -195,10 +235,11 @@ the other side is held off more banks than the slot uses. That costs rate
 only in slots where the priority run stops early, and it keeps the mask a
 plain OR over the waiting entries.
 
-The plan registers, for every bank, the enable of each macro, the write bit,
-the row and, for a written bank, the ring entry of its beat as a one-hot mask
-(``entry_q``). In the slot each bank picks its 32 data bits and four strobes
-straight from that entry. The source used to be a three-bit index into the
+The plan registers, for every bank, the enable of each macro, the read and
+write bits, the row and, for a written bank, the ring entry of its beat as a
+one-hot mask (``entry_q``). The mask is cleared at the end of the slot, and in
+the slot each bank picks its 32 data bits and four strobes straight from that
+entry (see "Macro pins"). The source used to be a three-bit index into the
 entries rotated to the head of the ring, and each of its bits drove up to 144
 mux selects of one bank's data and strobe select. The flow's report after
 global routing on an earlier layout listed 57 max slew violations, the worst
@@ -279,7 +320,9 @@ The read and write sides carry assertions on every channel handshake: valid
 held until ready, payload stable while waiting, WLAST on the last beat, R only
 from a filled entry, B only once its entries are written. The plan asserts
 that a bank is read or written but not both, that no bank is needed at two
-rows, and that each bank has at most one macro enabled and one write entry.
+rows, that each bank has at most one macro enabled and one write entry, that
+the write entry is set in the slot alone and that the read bit is set exactly
+for an enabled bank that is not written.
 nvp_tcm asserts that nothing is granted in phase 3, that every request is
 granted in the other phases, that the slot select of each bank follows the
 phase counter and that the core stage holds an access only for a core phase. ``NoReadyInReset`` and
@@ -302,6 +345,37 @@ through gates alone, following the cone from the inputs through gates and
 asynchronous memory read ports up to flops and macros. A copy of the tree
 outside the repository whose macro address came from ``core_row_i`` again
 made this check fail on all 32 macros.
+
+A second check walks back from the same pins to the flops. It fails when
+that cone holds a cell other than a multiplexer or a flop, when a
+multiplexer takes an input from another multiplexer, when an input port is
+in the cone, when A_CLK is not ``clk_i`` or when A_DLY or a BIST pin is not a
+constant. Before it runs, a multiplexer with a constant 0 or 1 input is
+turned into the AND or OR gate it stands for, so that such a gate fails as
+well. Only two-input multiplexers are rewritten, so the A_BM select keeps
+its constant default of all ones and passes. On the tree before the read and
+write bits got their flops, the first test found 320 other cells (the AND
+and NOT gates of A_WEN and A_REN in ``nvp_ram_1p`` and the OR gates of the
+entry select).
+Copies of the tree outside the repository, each with one fault, failed as
+listed below, and a copy without a fault passed.
+
+=============================== =============================================
+Test that failed                Fault
+=============================== =============================================
+Multiplexers only               A_WEN as ``en_i && we_i`` in ``nvp_ram_1p``
+Multiplexers only               ``en_i`` of the wrapper as ``core_slot_q ?
+                                core_en_q[m] : 1'b0``
+Multiplexers only               Address select on ``phase_q != 2'd0`` in
+                                place of ``core_slot_q``
+No multiplexer feeding another  A second multiplexer on ``axi_we`` in front
+                                of the address select
+No input port in the cone       Core write data from ``core_wdata_i`` in
+                                place of ``core_wdata_q`` (the first check
+                                fails on it before, so it was taken out)
+BIST and delay pins constant    A_BIST_EN from ``en_i``
+A_CLK is ``clk_i``              A_CLK as ``clk_i && en_i``
+=============================== =============================================
 
 ``unit-tcm`` (``dv/unit/tcm``) drives the slave from its own AXI master and
 checks it against a byte-level memory model, with core traffic in another
@@ -328,18 +402,30 @@ handshake checks include the ready rules in cycles in which the valid is low.
 Timing
 ------
 
-``make synth UNIT=nvp_tcm`` gives 44,402 cells, 3,018 of them flops, beside
+``make synth UNIT=nvp_tcm`` gives 50,240 cells, 3,050 of them flops, beside
 the 32 macros:
 
 ======================================== =======
 Part                                     Cells
 ======================================== =======
-nvp_tcm itself (core stage, selects)     5,194
-nvp_tcm_axi itself (plan, bank selects)  17,151
-nvp_tcm_axi_read with its generator      12,860
-nvp_tcm_axi_write with its generator     9,005
-nvp_ram_1p wrappers                      224
+nvp_tcm itself (core stage, selects)     17,007
+nvp_tcm_axi itself (plan)                11,231
+nvp_tcm_axi_read with its generator      12,877
+nvp_tcm_axi_write with its generator     9,061
+nvp_ram_1p wrappers                      96
 ======================================== =======
+
+The select of the write data is what grew. Before the read and write bits
+got flops of their own and the write data its single select, the same
+target gave 44,402 cells with 3,018 flops, and the standard cells took
+519,288 um2 against 551,832 um2 now (the chip area of ``synth_stat.txt``
+less the 32 macros). The entry select was then an AND-OR in nvp_tcm_axi
+followed by the slot select in nvp_tcm, which the flow's ABC area script
+maps into AND-OR-invert cells. The parallel case of eight entries with the
+core's word as default comes out as NAND gates and inverters instead, about
+ten more cells for each of the 576 selected bits. Written as a chain of
+two-input multiplexers it took more area still in a trial of the select
+alone.
 
 Before the core register stage and the one-hot write entry the same target
 gave 49,849 cells with 2,170 flops, and 46,407 before the slot plan took its

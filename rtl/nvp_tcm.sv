@@ -176,9 +176,9 @@ module nvp_tcm
     logic [          31:0]       wmask;
     logic [     Beats-1:0][35:0] entry_half;
 
-    // Each bank has its own copy of the slot select, which fans out to 26
-    // macro pins. The keep stops synthesis from merging the sixteen
-    // copies back into one flop.
+    // Each bank has its own copy of the slot select, which drives fourteen
+    // selects. The keep stops synthesis from merging the sixteen copies back
+    // into one flop.
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
