@@ -22,7 +22,7 @@ UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 KNOWN_FAILURES := $(strip $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1))
 
 .PHONY: all lint elab test units model-test fir-accuracy biquad-accuracy biquad-eq-accuracy mutants \
-  synth pnr pnr-irdrop clean coverage formal formal-proof formal-sim formal-induction
+  synth pnr pnr-irdrop pnr-drc pnr-drc-test clean coverage formal formal-proof formal-sim formal-induction
 all: lint elab test
 
 # Lint: Verilator -Wall and slang on the simulation build and on the shipped
@@ -355,6 +355,41 @@ pnr:
 	+$(FLOW_MAKE) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run > /dev/null
 	+$(FLOW_MAKE) RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=pnr_timing run > /dev/null
 	$(PYTHON) syn/pnr_report.py $(UNIT) $(PNR_WORK)
+
+# Where the detailed routing violations of a layout lie (outside CI): make pnr-drc
+# UNIT=nvp_tcm, with REPORT= for another DRC report and DB= for another database.
+# By default it reads the final DRC report of detailed routing, else the latest
+# one written between iterations, and the global route's database. A layout of
+# another worktree is read with PNR_WORK=<its build/pnr-<unit> folder>.
+DRC_REPORTS = $(PNR_WORK)/reports/ihp-sg13g2/$(UNIT)/base
+DB ?= $(PNR_WORK)/results/ihp-sg13g2/$(UNIT)/base/5_1_grt.odb
+DRC_BUILD = $(BUILD)/drc-$(UNIT_SIZE)
+pnr-drc:
+	@[ -n "$(UNIT)" ] || { echo "make pnr-drc needs UNIT=<module>"; exit 1; }
+	@mkdir -p $(DRC_BUILD)
+	@report="$(REPORT)"; if [ -z "$$report" ]; then report=$(DRC_REPORTS)/5_route_drc.rpt; \
+	  [ -f $$report ] || report=$$(ls -v $(DRC_REPORTS)/5_route_drc.rpt-*.rpt 2>/dev/null | tail -1); fi; \
+	  [ -f "$$report" ] || { echo "FAIL drc summary: no DRC report $${report:-in $(DRC_REPORTS)}"; exit 1; }; \
+	  NVP_DB=$(DB) NVP_LAYOUT=$(DRC_BUILD)/layout.txt $(OPENROAD) -no_init -no_splash -exit -threads 1 \
+	    syn/drc_summary.tcl > $(DRC_BUILD)/layout.log 2>&1 \
+	    || { tail -5 $(DRC_BUILD)/layout.log; echo "FAIL drc summary: cannot read $(DB)"; exit 1; }; \
+	  $(PYTHON) syn/drc_summary.py $$report $(DRC_BUILD)/layout.txt | tee $(DRC_BUILD)/summary.txt; \
+	  exit $${PIPESTATUS[0]}
+
+# The reader on a four-bank layout built in seconds from syn/bank_macros.tcl and
+# syn/pdn.tcl, with a hand-written report whose comments give each violation's class
+DRC_TEST_BUILD := $(BUILD)/drc-test
+pnr-drc-test:
+	@mkdir -p $(DRC_TEST_BUILD)
+	@NVP_ROOT=$(CURDIR) NVP_TEST_DIR=syn/drc_test NVP_DB=$(DRC_TEST_BUILD)/banks.odb FLOW_HOME=$(FLOW_HOME) \
+	  PDK_ROOT=$(PDK_ROOT) $(OPENROAD) -no_init -no_splash -exit -threads 1 syn/drc_test/layout.tcl \
+	  > $(DRC_TEST_BUILD)/layout.log 2>&1 || { tail -5 $(DRC_TEST_BUILD)/layout.log; echo "FAIL pnr-drc-test"; exit 1; }
+	@NVP_DB=$(DRC_TEST_BUILD)/banks.odb NVP_LAYOUT=$(DRC_TEST_BUILD)/layout.txt $(OPENROAD) -no_init -no_splash \
+	  -exit -threads 1 syn/drc_summary.tcl > $(DRC_TEST_BUILD)/dump.log 2>&1 \
+	  || { tail -5 $(DRC_TEST_BUILD)/dump.log; echo "FAIL pnr-drc-test"; exit 1; }
+	@$(PYTHON) syn/drc_summary.py syn/drc_test/drc.rpt $(DRC_TEST_BUILD)/layout.txt > $(DRC_TEST_BUILD)/summary.txt \
+	  || { cat $(DRC_TEST_BUILD)/summary.txt; echo "FAIL pnr-drc-test"; exit 1; }
+	@$(PYTHON) syn/drc_test/check.py syn/drc_test/drc.rpt $(DRC_TEST_BUILD)/layout.txt
 
 # Static IR drop of a finished layout (outside CI): make pnr-irdrop UNIT=nvp_cordic
 # NVP_PARAMS="Lanes 2" after make pnr. Power is taken at the typical corner with
