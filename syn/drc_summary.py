@@ -224,9 +224,9 @@ def table(title, rows, columns):
 def summarize(markers, layout, report):
     gaps = channels(layout)
     for marker in markers:
-        marker["class"], marker["where"] = classify(marker, layout, gaps)
         if marker["layer"] != "-" and marker["layer"] not in layout["layers"]:
             raise SummaryError(f"{report}: layer {marker['layer']} is not in the layout's technology")
+        marker["class"], marker["where"] = classify(marker, layout, gaps)
 
     die = layout["die"]
     print(f"{report}: {len(markers)} violations, die {die[2] - die[0]:.1f} x {die[3] - die[1]:.1f} um, "
