@@ -69,7 +69,7 @@ def read_report(path):
     if marker is not None:
         raise SummaryError(f"{path}: last violation has no bbox")
     if not markers:
-        raise SummaryError(f"{path}: no violations in the report")
+        raise SummaryError(f"{path}: no violations in the report (a clean route leaves it empty, see the route log)")
     return markers
 
 
