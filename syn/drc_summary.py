@@ -10,6 +10,10 @@ POWER_MARGIN = 0.5
 TILE = 50.0
 BUCKET = 25.0
 
+# OpenROAD keeps at most this many markers of one violation type in a report
+# and drops the rest without a word
+TYPE_LIMIT = 10000
+
 CLASSES = ("macro pins", "power grid", "port pins", "over a macro", "channel", "elsewhere")
 
 NUMBER = r"(-?\d+(?:\.\d*)?)"
@@ -108,7 +112,7 @@ def inside(point, box):
 
 
 def read_layout(path):
-    layout = {"layers": {}, "macros": [], "ports": Grid(), "power": Grid()}
+    layout = {"layers": {}, "macros": [], "ports": Grid(), "power": Grid(), "cells": Counter()}
     for number, line in enumerate(read_text(path).splitlines(), 1):
         fields = line.split()
         try:
@@ -122,6 +126,11 @@ def read_layout(path):
                 pins = tuple(float(value) for value in fields[8:12]) if int(fields[7]) else None
                 layout["macros"].append({"name": fields[1], "orient": fields[2], "box": box,
                                          "pin count": int(fields[7]), "pins": pins})
+            elif kind == "tile":
+                if float(fields[1]) != TILE:
+                    raise ValueError
+            elif kind == "cells":
+                layout["cells"][int(fields[1]), int(fields[2])] = float(fields[3])
             elif kind == "port":
                 layout["ports"].add(tuple(float(value) for value in fields[2:6]), fields[1])
             elif kind == "via":
@@ -239,6 +248,11 @@ def summarize(markers, layout, report):
           [[name] + [by_type[name, layer] or "." for layer in layers] + [sum(by_type[name, l] for l in layers)]
            for name in types], ["type"] + layers + ["total"])
 
+    for name in types:
+        if sum(by_type[name, l] for l in layers) >= TYPE_LIMIT:
+            print(f"  {name}: the report holds only the first {TYPE_LIMIT} of this type, so every figure "
+                  "below counts a sample of it (the route log gives the full count)")
+
     by_class = Counter(m["class"] for m in markers)
     table("Violations by location", [[name, by_class[name]] for name in CLASSES], ["location", "count"])
     for name in ("macro pins", "power grid", "over a macro", "elsewhere"):
@@ -276,10 +290,11 @@ def summarize(markers, layout, report):
             next((g["name"] for g in gaps if inside(center, g["box"])), "outside the core")
         classes = Counter(f"{m['class']} {m['where']}".strip() for m in inside_tile).most_common(2)
         kind = Counter(f"{m['type']} {m['layer']}" for m in inside_tile).most_common(1)[0][0]
-        rows.append([f"{x * TILE:.0f} {y * TILE:.0f}", len(inside_tile), region, kind,
+        density = layout["cells"][x, y] / TILE / TILE * 100
+        rows.append([f"{x * TILE:.0f} {y * TILE:.0f}", len(inside_tile), f"{density:.0f}", region, kind,
                      ", ".join(f"{name} {count}" for name, count in classes)])
-    table(f"Densest {TILE:.0f} um tiles (lower left corner)", rows,
-          ["tile", "count", "centre in", "main type", "main locations"])
+    table(f"Densest {TILE:.0f} um tiles (lower left corner, cells in % of the tile)", rows,
+          ["tile", "count", "cells", "centre in", "main type", "main locations"])
 
     nets = Counter(name for m in markers for kind, name in m["sources"] if kind == "net")
     without = sum(1 for m in markers if not any(kind == "net" for kind, _ in m["sources"]))

@@ -54,6 +54,26 @@ foreach bterm [$block getBTerms] {
   }
 }
 
+# Standard cell area per 50 um tile, without fill, decap and tap cells
+set tile [expr {50 * $dbu}]
+puts $out "tile 50"
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set name [$master getName]
+  if {[$master isBlock] || [string match sg13g2_fill_* $name] || [string match sg13g2_decap_* $name] ||
+      [string match *tap* $name]} {
+    continue
+  }
+  set rect [$inst getBBox]
+  set key "[expr {([$rect xMin] + [$rect xMax]) / 2 / $tile}] [expr {([$rect yMin] + [$rect yMax]) / 2 / $tile}]"
+  dict incr cells $key [expr {[$master getWidth] * [$master getHeight]}]
+}
+if {[info exists cells]} {
+  dict for {key area} $cells {
+    puts $out "cells $key [format %.1f [expr {double($area) / $dbu / $dbu}]]"
+  }
+}
+
 # Power grid shapes: a wire with its layer, a via with its bottom and top layers
 foreach net [$block getNets] {
   if {![$net isSpecial]} {

@@ -72,6 +72,8 @@ make synth     # OpenROAD flow synthesis for IHP SG13G2, slow-corner timing and 
 make synth UNIT=nvp_mac   # one unit alone through the same flow, cells as flops and the rest
 make pnr UNIT=nvp_count   # layout of one unit (not in CI); NVP_PARAMS="Lanes 2" for a reduced size
 make pnr-irdrop UNIT=nvp_cordic NVP_PARAMS="Lanes 2"   # static IR drop of a finished layout at a uniform activity (not in CI)
+make pnr-drc UNIT=nvp_tcm  # where the detailed routing violations lie: by type and layer, at macro pins, power grid, ports, over macros, per channel, densest tiles, nets (not in CI); REPORT= and DB= for other files
+make pnr-drc-test         # the reader above on a four-bank layout made in seconds and a hand-written report (not in CI)
 make gate-reset           # the synthesized netlist leaves reset from X in Icarus (not in CI)
 make gate-fir GATE_FIR_SAMPLES=1   # the FIR program on the netlist in Icarus (not in CI)
 make gate-fir-verilator   # the same vectors on the netlist in Verilator, built unit by unit (not in CI)
