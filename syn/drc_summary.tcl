@@ -1,4 +1,4 @@
-# Layout geometry for syn/drc_summary.py: die, macros and their pin rows, port pins, power grid
+# Layout geometry for syn/drc_summary.py: die, macros and their pin rows, ports, cell area per tile, power grid
 read_db $::env(NVP_DB)
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
