@@ -58,23 +58,29 @@ module nvp_trap
 
   nvp_tag_t head;
   nvp_tag_t tail;
+  logic horizon_fault;
+  logic [NVP_WINDOW-1:0] fault;
+  logic [NVP_WINDOW-1:0][NVP_GROUP_W-1:0] fault_group;
   logic window_busy;
   logic entry_busy;
 
   nvp_trap_commit #(
       .Groups(Groups)
   ) u_commit (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .dispatched_i (dispatched_i),
-      .disp_resume_i(disp_resume_i),
-      .clear_i      (clear_i),
-      .squash_i     (squash_o),
-      .horizon_o    (horizon_o),
-      .commit_o     (commit_o),
-      .head_o       (head),
-      .tail_o       (tail),
-      .busy_o       (window_busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dispatched_i   (dispatched_i),
+      .disp_resume_i  (disp_resume_i),
+      .clear_i        (clear_i),
+      .squash_i       (squash_o),
+      .fault_i        (fault),
+      .fault_group_i  (fault_group),
+      .horizon_o      (horizon_o),
+      .horizon_fault_o(horizon_fault),
+      .commit_o       (commit_o),
+      .head_o         (head),
+      .tail_o         (tail),
+      .busy_o         (window_busy)
   );
 
   nvp_trap_ctrl u_ctrl (
@@ -84,12 +90,15 @@ module nvp_trap
       .disp_resume_i        (disp_resume_i),
       .clear_i              (clear_i),
       .horizon_i            (horizon_o),
+      .horizon_fault_i      (horizon_fault),
       .commit_i             (commit_o),
       .head_i               (head),
       .tail_i               (tail),
       .issue_next_i         (issue_next_i),
       .req_started_i        (req_started_i),
       .req_tag_i            (req_tag_i),
+      .fault_o              (fault),
+      .fault_group_o        (fault_group),
       .elem_read_i          (elem_read_i),
       .elem_tag_i           (elem_tag_i),
       .elem_value_i         (elem_value_i),

@@ -22,12 +22,17 @@ module nvp_trap_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
     input nvp_clear_t      [NVP_CPORTS-1:0]                clear_i,
     input nvp_horizon_t                                    horizon_i,
+    input logic                                            horizon_fault_i,
     input nvp_commit_t                                     commit_i,
     input nvp_tag_t                                        head_i,
     input nvp_tag_t                                        tail_i,
     input logic            [NVP_WINDOW-1:0][NVP_GROUP_W:0] issue_next_i,
     input logic            [   NVP_FUS-1:0]                req_started_i,
     input nvp_tag_t        [   NVP_FUS-1:0]                req_tag_i,
+
+    // fault reports after this cycle's clears, for nvp_trap_commit
+    output logic [NVP_WINDOW-1:0]                  fault_o,
+    output logic [NVP_WINDOW-1:0][NVP_GROUP_W-1:0] fault_group_o,
 
     // element operands read by first groups
     input logic     [1:0]       elem_read_i,
@@ -98,9 +103,36 @@ module nvp_trap_ctrl
 
   // Faults and element operands per window slot
   fault_t [Slots-1:0] fault_q;
+  fault_t [Slots-1:0] fault_c;
   logic [Slots-1:0] elem_valid_q;
   logic [Slots-1:0][31:0] elem_value_q;
   logic [Slots-1:0] whole_q;
+
+  // Every port compares with the stored report, and the last port wins
+  always_comb begin
+    fault_c = fault_q;
+    for (int p = 0; p < NVP_CPORTS; p++) begin
+      if (clear_i[p].valid && clear_i[p].fault) begin
+        if (!fault_q[clear_i[p].tag[SlotW-1:0]].valid ||
+            {clear_i[p].group, clear_i[p].lane} <
+            {fault_q[clear_i[p].tag[SlotW-1:0]].group, fault_q[clear_i[p].tag[SlotW-1:0]].lane})
+        begin
+          fault_c[clear_i[p].tag[SlotW-1:0]] = '{
+              valid: 1'b1,
+              group: clear_i[p].group,
+              lane: clear_i[p].lane,
+              cause: clear_i[p].cause,
+              detail: clear_i[p].detail
+          };
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < Slots; j++) begin : g_fault_out
+    assign fault_o[j] = fault_c[j].valid;
+    assign fault_group_o[j] = fault_c[j].group;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,22 +140,7 @@ module nvp_trap_ctrl
       elem_valid_q <= '0;
       whole_q <= '0;
     end else begin
-      for (int p = 0; p < NVP_CPORTS; p++) begin
-        if (clear_i[p].valid && clear_i[p].fault) begin
-          if (!fault_q[clear_i[p].tag[SlotW-1:0]].valid ||
-              {clear_i[p].group, clear_i[p].lane} <
-              {fault_q[clear_i[p].tag[SlotW-1:0]].group, fault_q[clear_i[p].tag[SlotW-1:0]].lane})
-          begin
-            fault_q[clear_i[p].tag[SlotW-1:0]] <= '{
-                valid: 1'b1,
-                group: clear_i[p].group,
-                lane: clear_i[p].lane,
-                cause: clear_i[p].cause,
-                detail: clear_i[p].detail
-            };
-          end
-        end
-      end
+      fault_q <= fault_c;
       for (int k = 0; k < 2; k++) begin
         if (elem_read_i[k]) begin
           elem_valid_q[elem_tag_i[k][SlotW-1:0]] <= 1'b1;
@@ -179,7 +196,6 @@ module nvp_trap_ctrl
   // Horizon instruction
   slot_t horizon_slot;
   fault_t horizon_fault;
-  logic [NVP_GROUPS-1:0] below_fault;
   logic [NVP_GROUPS-1:0] issued_groups;
   logic [NVP_GROUP_W:0] issued;
   logic fault_here;
@@ -196,13 +212,12 @@ module nvp_trap_ctrl
 
   always_comb begin
     for (int g = 0; g < NVP_GROUPS; g++) begin
-      below_fault[g]   = g < int'(horizon_fault.group);
       issued_groups[g] = g < int'(issued);
     end
   end
 
-  assign fault_here = horizon_i.valid && horizon_fault.valid &&
-      ((below_fault & ~horizon_i.cleared) == '0);
+  // nvp_trap_commit registers the check of the horizon's fault report
+  assign fault_here = horizon_fault_i;
   assign issued_cleared = (issued_groups & ~horizon_i.cleared) == '0;
 
   always_comb begin
@@ -501,5 +516,22 @@ module nvp_trap_ctrl
   `NVP_COVER(ResumeWaits, state_q == StateStopped && resume_pending_q && !quiescent_i)
   `NVP_COVER(DrainWaits, drain_q && !quiescent_i)
   `NVP_COVER(EntryWhileDraining, drain_q && squash)
+
+`ifndef SYNTHESIS
+  // The registered fault check against the horizon it belongs to
+  logic [NVP_GROUPS-1:0] below_fault;
+  logic fault_at_horizon;
+
+  always_comb begin
+    for (int g = 0; g < NVP_GROUPS; g++) begin
+      below_fault[g] = g < int'(horizon_fault.group);
+    end
+  end
+
+  assign fault_at_horizon = horizon_i.valid && horizon_fault.valid &&
+      ((below_fault & ~horizon_i.cleared) == '0);
+
+  `NVP_ASSERT(FaultHereMatches, fault_here == fault_at_horizon)
+`endif
 
 endmodule

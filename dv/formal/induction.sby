@@ -8,6 +8,7 @@ commit state plain
 window state plain
 mirror state plain
 stopped state plain
+registered state plain
 no_trap state plain
 horizon state plain
 record_tag state plain
@@ -56,6 +57,7 @@ trap_commit state commit traps
 trap_window state window traps
 trap_mirror state mirror traps
 trap_stopped state stopped traps
+trap_registered state registered traps
 trap_horizon state horizon traps
 trap_record_tag state record_tag traps
 trap_record_window state record_window traps
@@ -105,6 +107,7 @@ abort_commit state commit aborts
 abort_window state window aborts
 abort_mirror state mirror aborts
 abort_stopped state stopped aborts
+abort_registered state registered aborts
 abort_horizon state horizon aborts
 abort_record_tag state record_tag aborts
 abort_record_window state record_window aborts
@@ -164,7 +167,7 @@ traps: read_rtlil induction_traps.il
 aborts: read_rtlil induction_abort.il
 
 # layers
-select -set state c:*InvariantTail c:*InvariantCommit c:*InvariantWindow c:*InvariantMirror c:*InvariantStopped c:*InvariantNoTrap c:*HorizonMatches c:*InvariantRecordTag c:*InvariantRecordInWindow c:*InvariantRecordLive c:*InvariantRecordGroups c:*InvariantRecordFields c:*InvariantRecordDone c:*InvariantRecordFlow c:*InvariantGroupOrder c:*InvariantReadyBits c:*InvariantOneWriter c:*InvariantBankWrite c:*InvariantQueue c:*InvariantQueueAfter c:*InvariantCollector c:*InvariantUnit c:*InvariantInFlight c:*InvariantDone c:*InvariantTrapPoint c:*InvariantTrapAbort c:*InvariantTrapQueue c:*InvariantTrapFault c:*InvariantTrapWhole c:*InvariantTrapResume c:*InvariantTrapMayTrap c:*InvariantTrapRemnant c:*InvariantTrapFaultHeld c:*InvariantTrapClearOrder c:*InvariantTrapUnitFault c:*InvariantLandedBehindHorizon c:*InvariantRecordLanes
+select -set state c:*InvariantTail c:*InvariantCommit c:*InvariantWindow c:*InvariantMirror c:*InvariantStopped c:*InvariantTrapRegistered c:*InvariantNoTrap c:*HorizonMatches c:*InvariantRecordTag c:*InvariantRecordInWindow c:*InvariantRecordLive c:*InvariantRecordGroups c:*InvariantRecordFields c:*InvariantRecordDone c:*InvariantRecordFlow c:*InvariantGroupOrder c:*InvariantReadyBits c:*InvariantOneWriter c:*InvariantBankWrite c:*InvariantQueue c:*InvariantQueueAfter c:*InvariantCollector c:*InvariantUnit c:*InvariantInFlight c:*InvariantDone c:*InvariantTrapPoint c:*InvariantTrapAbort c:*InvariantTrapQueue c:*InvariantTrapFault c:*InvariantTrapWhole c:*InvariantTrapResume c:*InvariantTrapMayTrap c:*InvariantTrapRemnant c:*InvariantTrapFaultHeld c:*InvariantTrapClearOrder c:*InvariantTrapUnitFault c:*InvariantLandedBehindHorizon c:*InvariantRecordLanes
 select -set operands c:*RequestWritten
 
 # property of the task
@@ -173,6 +176,7 @@ commit: select -set target c:*InvariantCommit
 window: select -set target c:*InvariantWindow
 mirror: select -set target c:*InvariantMirror
 stopped: select -set target c:*InvariantStopped
+registered: select -set target c:*InvariantTrapRegistered
 no_trap: select -set target c:*InvariantNoTrap
 horizon: select -set target c:*HorizonMatches
 record_tag: select -set target c:*InvariantRecordTag

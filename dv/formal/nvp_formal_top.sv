@@ -617,7 +617,11 @@ module nvp_formal_top
   assign trap_head = u_trap.u_commit.head_q;
   assign trap_tail = u_trap.u_commit.tail_q;
   assign trap_cleared = u_trap.u_commit.cleared_q;
-  assign trap_live = u_trap.u_commit.live;
+
+  for (genvar j = 0; j < Slots; j++) begin : g_trap_live
+    assign trap_live[j] = {1'b0, SlotW'(SlotW'(j) - trap_head[SlotW-1:0])} <
+        (SlotW + 1)'(trap_tail - trap_head);
+  end
 
   InvariantTail :
   assert property (@(posedge clk_i) !rst_n ||
@@ -654,6 +658,31 @@ module nvp_formal_top
 
   InvariantStopped :
   assert property (@(posedge clk_i) !rst_n || trap_state != 2'd2 || trap_head == trap_tail);
+
+  // nvp_trap_commit registers the commit and the fault check of the horizon.
+  // Both equal what its window and the fault reports give in the same cycle.
+  logic [SlotW-1:0] head_slot;
+  logic [SlotW-1:0] horizon_slot;
+  logic fault_ready;
+  logic registered_ok;
+
+  assign head_slot = trap_head[SlotW-1:0];
+  assign horizon_slot = horizon.tag[SlotW-1:0];
+
+  always_comb begin
+    fault_ready = horizon.valid && u_trap.u_ctrl.fault_q[horizon_slot].valid;
+    for (int g = 0; g < Groups; g++) begin
+      if (g < int'(u_trap.u_ctrl.fault_q[horizon_slot].group) && !horizon.cleared[g]) begin
+        fault_ready = 1'b0;
+      end
+    end
+  end
+
+  assign registered_ok = u_trap.u_commit.commit_q == (trap_live[head_slot] &&
+      (&trap_cleared[head_slot])) && u_trap.u_commit.horizon_fault_q == fault_ready;
+
+  InvariantTrapRegistered :
+  assert property (@(posedge clk_i) !rst_n || registered_ok);
 
   // Bank reads
   // The register and group of a bank read follow from the bank and the word.

@@ -89,17 +89,20 @@ module tb_fma;
 
   // No trap logic here, so the window is never squashed and never resumes
   nvp_trap_commit u_window (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .dispatched_i  (dispatched),
-    .disp_resume_i ('0),
-    .clear_i       (clears),
-    .squash_i      ('0),
-    .horizon_o     (horizon),
-    .commit_o      (commit),
-    .head_o        (),
-    .tail_o        (),
-    .busy_o        (window_busy)
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .dispatched_i    (dispatched),
+    .disp_resume_i   ('0),
+    .clear_i         (clears),
+    .squash_i        ('0),
+    .fault_i         ('0),
+    .fault_group_i   ('0),
+    .horizon_o       (horizon),
+    .horizon_fault_o (),
+    .commit_o        (commit),
+    .head_o          (),
+    .tail_o          (),
+    .busy_o          (window_busy)
   );
 
   initial clk = 1'b0;
