@@ -52,10 +52,11 @@ instruction to dispatch.
 Once the point is fixed, ``hold_o`` stops every new read request, and we wait
 until every older instruction has committed (the commit head equals the trap
 tag) and no request is half granted. Older instructions are cleared, so they
-commit at one per cycle and this takes at most 16 cycles. In that cycle we
-raise ``squash_o`` for exactly one cycle with the trap tag, the trap group and
-the lanes to keep, and write the record. The assertion ``EntryBounded`` checks
-that this happens within 31 cycles of detection, so STATUS changes within 32.
+commit at one per cycle and this takes at most 16 cycles. In the cycle after
+that we raise ``squash_o`` for exactly one cycle with the trap tag, the trap
+group and the lanes to keep, and write the record. The assertion
+``EntryBounded`` checks that this happens within 31 cycles of detection, so
+STATUS changes within 32.
 
 The squash
 ----------
@@ -92,6 +93,51 @@ nvp_cmdq           Sets the FIFO fetch pointer back to the commit pointer and
 A load or store whose group fails its check sends the lanes below the failing
 lane on with the group's tag. They wait behind the horizon like any other
 uncleared group, and they land once the squash has emptied the window.
+
+Outputs from flops
+------------------
+
+Every unit that writes reads the horizon, and the freeze, the commit and the
+squash go to nvp_issue, nvp_loop and nvp_lsu, from where some paths come back
+through the arbiters of nvp_vrf in the same cycle. Every step from one unit
+into another is charged the wire allowance ("Nyssa-VPU architecture", section
+"Timing between units"), so these outputs leave nvp_trap from flops.
+
+nvp_trap_commit works out the horizon, the commit and the fault check of the
+horizon for the window as it will be after the cycle, with this cycle's
+commit, clears, dispatch and squash applied, and registers them. The values
+are exactly those that the search over the registered window would give in
+the next cycle, so no cycle is added. The fault check is the detection of
+Run, a fault report at the horizon with every group below the faulting one
+cleared. For it nvp_trap_ctrl hands over its fault reports as they stand after
+this cycle's clears, and a dispatch starts its slot without a report.
+
+The dispatch handshake settles late in the cycle. The search for the oldest
+slot that is live and not fully cleared therefore leaves out the dispatch
+slot, and the slot is weighed afterwards as one more candidate, once without
+and once with the dispatch. The handshake picks one of the two results just
+before the flops.
+
+The squash comes one cycle after its condition, from a flop that is set in the
+cycle in which the head reaches the trap point with no read request half
+granted. Taken in the same cycle, ``rd_started_o`` of nvp_vrf would run
+through the squash into the operand ready of nvp_lsu and back into the read
+arbiter of nvp_vrf. ``hold_o`` is already high in the cycle of the condition,
+so no request without a grant is offered then and nothing starts, and the
+condition still holds in the squash cycle.
+
+=============== ================================================================
+Output          Driven by
+=============== ================================================================
+``horizon_o``   Flops of nvp_trap_commit, set from the next window
+``commit_o``    The commit flag of nvp_trap_commit, set from the next window,
+                and the head
+``freeze_o``    The state, the sampled interrupt, the registered fault check
+                and the HALT and ABORT pulses, which come from flops of
+                nvp_cmdq
+``hold_o``      The state and the found flag
+``squash_o``    The squash flag and the trap point of nvp_trap_ctrl
+=============== ================================================================
 
 Stopped and quiescent
 ---------------------
@@ -179,11 +225,11 @@ with the region detail, so the LSU reports the fault and sends lanes 0 to 3 on,
 where they wait behind the horizon. The VLD is the horizon, so the fault is
 detected at once. Dispatch stops, and the SETA of a1 and the VST, which may
 already sit in the window, never get past the horizon. SETA a0 has committed,
-so the squash comes in the next cycle with tag VLD, group 2 and keep 0x0F.
-The VST's groups and the RET's result slot are dropped, the FIFO fetch pointer
-goes back to slot 1, and the lanes 16 to 19 of v1 are written. TRAP_CAUSE reads
-0x1431 (cause 1, detail 3, element 20), TRAP_POS reads 0x100 (slot 1, no
-loop) and A0 reads 0x1000 while A1 still reads 0.
+so the squash comes in the second cycle after the detection, with tag VLD,
+group 2 and keep 0x0F. The VST's groups and the RET's result slot are dropped,
+the FIFO fetch pointer goes back to slot 1, and the lanes 16 to 19 of v1 are
+written. TRAP_CAUSE reads 0x1431 (cause 1, detail 3, element 20), TRAP_POS
+reads 0x100 (slot 1, no loop) and A0 reads 0x1000 while A1 still reads 0.
 
 The handler disables region 0 and writes RESUME. Once QUIESCENT is high, fetch
 restarts at slot 1 and the VLD dispatches with resume element 20. Its first
@@ -219,6 +265,12 @@ to one bank, an interrupt while the issue window holds a slow load and 15 adds
 that have all committed, and an abort of a long loop, with the records and the final TCM
 checked against hand-worked values. With the LSU's issue credits switched off,
 the slow-store case makes ``EntryBounded`` fire, which was tried once by hand.
+
+The assertion ``FaultHereMatches`` compares the registered fault check with
+the horizon and the stored fault reports in every simulation. The formal
+harness checks the registered commit and fault check against the window
+(``InvariantTrapRegistered``) and the squash against its condition
+(``InvariantTrapSquash``), beside ``HorizonMatches`` for the horizon itself.
 
 The top-level harness takes traps as a driver would and checks every trap
 point against the model. Those cases are listed in "Test plan", section

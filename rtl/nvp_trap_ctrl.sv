@@ -2,10 +2,10 @@
 // abort starts an entry: dispatch and the issue of uncleared instructions stop,
 // the trap point is fixed by the interrupt rule, and once every older
 // instruction has committed and no read request is half granted we squash
-// from the trap point on and write the trap record. Resume waits for the
-// quiescent unit and hands the saved element, taken flags and operand to fetch.
-// After an abort dispatch waits for the quiescent unit as well, and nvp_issue
-// then starts afresh as at a resume.
+// from the trap point on in the next cycle and write the trap record. Resume
+// waits for the quiescent unit and hands the saved element, taken flags and
+// operand to fetch. After an abort dispatch waits for the quiescent unit as
+// well, and nvp_issue then starts afresh as at a resume.
 `include "nvp_assert.svh"
 
 module nvp_trap_ctrl
@@ -287,11 +287,19 @@ module nvp_trap_ctrl
   end
 
   // Squash once every older instruction has committed
+  // The squash leaves from a flop a cycle after its condition holds, because
+  // the started requests of nvp_vrf would otherwise reach nvp_lsu's operand
+  // ready and come back into nvp_vrf in the same cycle. hold_o stops every
+  // request without a grant meanwhile, so the condition still holds.
+  logic squash_ready;
+  logic squash_q;
   logic squash;
   logic [NVP_LANES-1:0] keep;
 
-  assign squash = (state_q == StateEntry) && found_q && (head_i == point_tag_q) && !any_started;
-  assign keep   = ~({NVP_LANES{1'b1}} << point_elem_q[NVP_LANE_W-1:0]);
+  assign squash_ready = (state_q == StateEntry) && found_q && (head_i == point_tag_q) &&
+      !any_started && !squash_q;
+  assign squash = squash_q;
+  assign keep = ~({NVP_LANES{1'b1}} << point_elem_q[NVP_LANE_W-1:0]);
 
   // A point past the tail has nothing of its own to cut. After an abort the
   // tail tag may still belong to the kept lanes of the aborted instruction,
@@ -393,9 +401,11 @@ module nvp_trap_ctrl
       res_disp_q <= 1'b0;
       res_tag_q <= '0;
       res_elem_q <= '0;
+      squash_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      irq_q   <= irq_req_i;
+      irq_q <= irq_req_i;
+      squash_q <= squash_ready;
 
       // entry
       if (state_q == StateRun) begin
@@ -507,6 +517,7 @@ module nvp_trap_ctrl
   `NVP_ASSERT(NoDispatchWhileDraining, drain_o |-> !dispatched_i.valid)
   `NVP_ASSERT(RestartWhenEmpty, restart_o |-> head_i == tail_i)
   `NVP_ASSERT(PointNotOlderThanHead, squash |-> head_i == point_tag_q)
+  `NVP_ASSERT(NothingStartedAtSquash, squash |-> !any_started)
   `NVP_ASSERT(ResumeWhenQuiet, resume_o |-> quiescent_i)
   `NVP_ASSERT_KNOWN(StateKnown, {state_q, squash_o.valid, freeze_o, resume_o, abort_o})
   `NVP_COVER(InterruptTaken, squash && point_cause_q == NVP_CAUSE_INTERRUPT && !abort_q)

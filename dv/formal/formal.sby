@@ -54,7 +54,7 @@ prep -top nvp_formal_top
 pdr: chformal -assert -remove c:* c:*DispatchTag* %d
 read: chformal -assert -remove c:* c:*ReadAfterWrite* c:*WriteInOrder* %u c:*BankReadWrite* %u %d
 write: chformal -assert -remove c:* c:*WriteOwnGroup* c:*WriteOnce* c:*WriteBehindHorizon* %u %u %d
-squash: chformal -assert -remove c:* c:*HorizonMatches* c:*Squash* c:*NothingLost* c:*IssueOwnGroup* c:*Dispatch* c:*InvariantTail* c:*InvariantCommit* c:*InvariantWindow* c:*InvariantMirror* c:*InvariantStopped* c:*InvariantTrapRegistered* %u %u %u %u %u %u %u %u %u %u %d
+squash: chformal -assert -remove c:* c:*HorizonMatches* c:*Squash* c:*NothingLost* c:*IssueOwnGroup* c:*Dispatch* c:*InvariantTail* c:*InvariantCommit* c:*InvariantWindow* c:*InvariantMirror* c:*InvariantStopped* c:*InvariantTrapRegistered* c:*InvariantTrapSquash* %u %u %u %u %u %u %u %u %u %u %u %d
 places: chformal -assert -remove c:* c:*InvariantRecord* c:*InvariantGroupOrder* c:*InvariantReadyBits* c:*InvariantOneWriter* c:*InvariantQueue* c:*InvariantCollector* c:*InvariantUnit* c:*InvariantDone* c:*InvariantInFlight* %u %u %u %u %u %u %u %u %d
 lanes: chformal -assert -remove c:* c:*ElementGroup* c:*NoGroupSkipped* %u %d
 abort: chformal -assert -remove c:* c:*IssueOwnGroup* c:*DispatchFreeRecord* %u %d

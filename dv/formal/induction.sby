@@ -9,6 +9,7 @@ window state plain
 mirror state plain
 stopped state plain
 registered state plain
+squash_flop state plain
 no_trap state plain
 horizon state plain
 record_tag state plain
@@ -58,6 +59,7 @@ trap_window state window traps
 trap_mirror state mirror traps
 trap_stopped state stopped traps
 trap_registered state registered traps
+trap_squash_flop state squash_flop traps
 trap_horizon state horizon traps
 trap_record_tag state record_tag traps
 trap_record_window state record_window traps
@@ -108,6 +110,7 @@ abort_window state window aborts
 abort_mirror state mirror aborts
 abort_stopped state stopped aborts
 abort_registered state registered aborts
+abort_squash_flop state squash_flop aborts
 abort_horizon state horizon aborts
 abort_record_tag state record_tag aborts
 abort_record_window state record_window aborts
@@ -167,7 +170,7 @@ traps: read_rtlil induction_traps.il
 aborts: read_rtlil induction_abort.il
 
 # layers
-select -set state c:*InvariantTail c:*InvariantCommit c:*InvariantWindow c:*InvariantMirror c:*InvariantStopped c:*InvariantTrapRegistered c:*InvariantNoTrap c:*HorizonMatches c:*InvariantRecordTag c:*InvariantRecordInWindow c:*InvariantRecordLive c:*InvariantRecordGroups c:*InvariantRecordFields c:*InvariantRecordDone c:*InvariantRecordFlow c:*InvariantGroupOrder c:*InvariantReadyBits c:*InvariantOneWriter c:*InvariantBankWrite c:*InvariantQueue c:*InvariantQueueAfter c:*InvariantCollector c:*InvariantUnit c:*InvariantInFlight c:*InvariantDone c:*InvariantTrapPoint c:*InvariantTrapAbort c:*InvariantTrapQueue c:*InvariantTrapFault c:*InvariantTrapWhole c:*InvariantTrapResume c:*InvariantTrapMayTrap c:*InvariantTrapRemnant c:*InvariantTrapFaultHeld c:*InvariantTrapClearOrder c:*InvariantTrapUnitFault c:*InvariantLandedBehindHorizon c:*InvariantRecordLanes
+select -set state c:*InvariantTail c:*InvariantCommit c:*InvariantWindow c:*InvariantMirror c:*InvariantStopped c:*InvariantTrapRegistered c:*InvariantTrapSquash c:*InvariantNoTrap c:*HorizonMatches c:*InvariantRecordTag c:*InvariantRecordInWindow c:*InvariantRecordLive c:*InvariantRecordGroups c:*InvariantRecordFields c:*InvariantRecordDone c:*InvariantRecordFlow c:*InvariantGroupOrder c:*InvariantReadyBits c:*InvariantOneWriter c:*InvariantBankWrite c:*InvariantQueue c:*InvariantQueueAfter c:*InvariantCollector c:*InvariantUnit c:*InvariantInFlight c:*InvariantDone c:*InvariantTrapPoint c:*InvariantTrapAbort c:*InvariantTrapQueue c:*InvariantTrapFault c:*InvariantTrapWhole c:*InvariantTrapResume c:*InvariantTrapMayTrap c:*InvariantTrapRemnant c:*InvariantTrapFaultHeld c:*InvariantTrapClearOrder c:*InvariantTrapUnitFault c:*InvariantLandedBehindHorizon c:*InvariantRecordLanes
 select -set operands c:*RequestWritten
 
 # property of the task
@@ -177,6 +180,7 @@ window: select -set target c:*InvariantWindow
 mirror: select -set target c:*InvariantMirror
 stopped: select -set target c:*InvariantStopped
 registered: select -set target c:*InvariantTrapRegistered
+squash_flop: select -set target c:*InvariantTrapSquash
 no_trap: select -set target c:*InvariantNoTrap
 horizon: select -set target c:*HorizonMatches
 record_tag: select -set target c:*InvariantRecordTag

@@ -684,6 +684,12 @@ module nvp_formal_top
   InvariantTrapRegistered :
   assert property (@(posedge clk_i) !rst_n || registered_ok);
 
+  // The squash leaves a cycle after its condition, which still holds then
+  InvariantTrapSquash :
+  assert property (@(posedge clk_i) !rst_n || !u_trap.u_ctrl.squash_q ||
+      (trap_state == 2'd1 && u_trap.u_ctrl.found_q && trap_head == u_trap.u_ctrl.point_tag_q &&
+       rd_started == '0));
+
   // Bank reads
   // The register and group of a bank read follow from the bank and the word.
   logic [NVP_BANKS-1:0][NVP_FUS-1:0] read_win;
