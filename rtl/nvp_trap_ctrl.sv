@@ -2,10 +2,10 @@
 // abort starts an entry: dispatch and the issue of uncleared instructions stop,
 // the trap point is fixed by the interrupt rule, and once every older
 // instruction has committed and no read request is half granted we squash
-// from the trap point on and write the trap record. Resume waits for the
-// quiescent unit and hands the saved element, taken flags and operand to fetch.
-// After an abort dispatch waits for the quiescent unit as well, and nvp_issue
-// then starts afresh as at a resume.
+// from the trap point on in the next cycle and write the trap record. Resume
+// waits for the quiescent unit and hands the saved element, taken flags and
+// operand to fetch. After an abort dispatch waits for the quiescent unit as
+// well, and nvp_issue then starts afresh as at a resume.
 `include "nvp_assert.svh"
 
 module nvp_trap_ctrl
@@ -22,12 +22,17 @@ module nvp_trap_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
     input nvp_clear_t      [NVP_CPORTS-1:0]                clear_i,
     input nvp_horizon_t                                    horizon_i,
+    input logic                                            horizon_fault_i,
     input nvp_commit_t                                     commit_i,
     input nvp_tag_t                                        head_i,
     input nvp_tag_t                                        tail_i,
     input logic            [NVP_WINDOW-1:0][NVP_GROUP_W:0] issue_next_i,
     input logic            [   NVP_FUS-1:0]                req_started_i,
     input nvp_tag_t        [   NVP_FUS-1:0]                req_tag_i,
+
+    // fault reports after this cycle's clears, for nvp_trap_commit
+    output logic [NVP_WINDOW-1:0]                  fault_o,
+    output logic [NVP_WINDOW-1:0][NVP_GROUP_W-1:0] fault_group_o,
 
     // element operands read by first groups
     input logic     [1:0]       elem_read_i,
@@ -98,9 +103,36 @@ module nvp_trap_ctrl
 
   // Faults and element operands per window slot
   fault_t [Slots-1:0] fault_q;
+  fault_t [Slots-1:0] fault_c;
   logic [Slots-1:0] elem_valid_q;
   logic [Slots-1:0][31:0] elem_value_q;
   logic [Slots-1:0] whole_q;
+
+  // Every port compares with the stored report, and the last port wins
+  always_comb begin
+    fault_c = fault_q;
+    for (int p = 0; p < NVP_CPORTS; p++) begin
+      if (clear_i[p].valid && clear_i[p].fault) begin
+        if (!fault_q[clear_i[p].tag[SlotW-1:0]].valid ||
+            {clear_i[p].group, clear_i[p].lane} <
+            {fault_q[clear_i[p].tag[SlotW-1:0]].group, fault_q[clear_i[p].tag[SlotW-1:0]].lane})
+        begin
+          fault_c[clear_i[p].tag[SlotW-1:0]] = '{
+              valid: 1'b1,
+              group: clear_i[p].group,
+              lane: clear_i[p].lane,
+              cause: clear_i[p].cause,
+              detail: clear_i[p].detail
+          };
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < Slots; j++) begin : g_fault_out
+    assign fault_o[j] = fault_c[j].valid;
+    assign fault_group_o[j] = fault_c[j].group;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,22 +140,7 @@ module nvp_trap_ctrl
       elem_valid_q <= '0;
       whole_q <= '0;
     end else begin
-      for (int p = 0; p < NVP_CPORTS; p++) begin
-        if (clear_i[p].valid && clear_i[p].fault) begin
-          if (!fault_q[clear_i[p].tag[SlotW-1:0]].valid ||
-              {clear_i[p].group, clear_i[p].lane} <
-              {fault_q[clear_i[p].tag[SlotW-1:0]].group, fault_q[clear_i[p].tag[SlotW-1:0]].lane})
-          begin
-            fault_q[clear_i[p].tag[SlotW-1:0]] <= '{
-                valid: 1'b1,
-                group: clear_i[p].group,
-                lane: clear_i[p].lane,
-                cause: clear_i[p].cause,
-                detail: clear_i[p].detail
-            };
-          end
-        end
-      end
+      fault_q <= fault_c;
       for (int k = 0; k < 2; k++) begin
         if (elem_read_i[k]) begin
           elem_valid_q[elem_tag_i[k][SlotW-1:0]] <= 1'b1;
@@ -179,7 +196,6 @@ module nvp_trap_ctrl
   // Horizon instruction
   slot_t horizon_slot;
   fault_t horizon_fault;
-  logic [NVP_GROUPS-1:0] below_fault;
   logic [NVP_GROUPS-1:0] issued_groups;
   logic [NVP_GROUP_W:0] issued;
   logic fault_here;
@@ -196,13 +212,12 @@ module nvp_trap_ctrl
 
   always_comb begin
     for (int g = 0; g < NVP_GROUPS; g++) begin
-      below_fault[g]   = g < int'(horizon_fault.group);
       issued_groups[g] = g < int'(issued);
     end
   end
 
-  assign fault_here = horizon_i.valid && horizon_fault.valid &&
-      ((below_fault & ~horizon_i.cleared) == '0);
+  // nvp_trap_commit registers the check of the horizon's fault report
+  assign fault_here = horizon_fault_i;
   assign issued_cleared = (issued_groups & ~horizon_i.cleared) == '0;
 
   always_comb begin
@@ -272,11 +287,19 @@ module nvp_trap_ctrl
   end
 
   // Squash once every older instruction has committed
+  // The squash leaves from a flop a cycle after its condition holds, because
+  // the started requests of nvp_vrf would otherwise reach nvp_lsu's operand
+  // ready and come back into nvp_vrf in the same cycle. hold_o stops every
+  // request without a grant meanwhile, so the condition still holds.
+  logic squash_ready;
+  logic squash_q;
   logic squash;
   logic [NVP_LANES-1:0] keep;
 
-  assign squash = (state_q == StateEntry) && found_q && (head_i == point_tag_q) && !any_started;
-  assign keep   = ~({NVP_LANES{1'b1}} << point_elem_q[NVP_LANE_W-1:0]);
+  assign squash_ready = (state_q == StateEntry) && found_q && (head_i == point_tag_q) &&
+      !any_started && !squash_q;
+  assign squash = squash_q;
+  assign keep = ~({NVP_LANES{1'b1}} << point_elem_q[NVP_LANE_W-1:0]);
 
   // A point past the tail has nothing of its own to cut. After an abort the
   // tail tag may still belong to the kept lanes of the aborted instruction,
@@ -378,9 +401,11 @@ module nvp_trap_ctrl
       res_disp_q <= 1'b0;
       res_tag_q <= '0;
       res_elem_q <= '0;
+      squash_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      irq_q   <= irq_req_i;
+      irq_q <= irq_req_i;
+      squash_q <= squash_ready;
 
       // entry
       if (state_q == StateRun) begin
@@ -492,6 +517,7 @@ module nvp_trap_ctrl
   `NVP_ASSERT(NoDispatchWhileDraining, drain_o |-> !dispatched_i.valid)
   `NVP_ASSERT(RestartWhenEmpty, restart_o |-> head_i == tail_i)
   `NVP_ASSERT(PointNotOlderThanHead, squash |-> head_i == point_tag_q)
+  `NVP_ASSERT(NothingStartedAtSquash, squash |-> !any_started)
   `NVP_ASSERT(ResumeWhenQuiet, resume_o |-> quiescent_i)
   `NVP_ASSERT_KNOWN(StateKnown, {state_q, squash_o.valid, freeze_o, resume_o, abort_o})
   `NVP_COVER(InterruptTaken, squash && point_cause_q == NVP_CAUSE_INTERRUPT && !abort_q)
@@ -501,5 +527,22 @@ module nvp_trap_ctrl
   `NVP_COVER(ResumeWaits, state_q == StateStopped && resume_pending_q && !quiescent_i)
   `NVP_COVER(DrainWaits, drain_q && !quiescent_i)
   `NVP_COVER(EntryWhileDraining, drain_q && squash)
+
+`ifndef SYNTHESIS
+  // The registered fault check against the horizon it belongs to
+  logic [NVP_GROUPS-1:0] below_fault;
+  logic fault_at_horizon;
+
+  always_comb begin
+    for (int g = 0; g < NVP_GROUPS; g++) begin
+      below_fault[g] = g < int'(horizon_fault.group);
+    end
+  end
+
+  assign fault_at_horizon = horizon_i.valid && horizon_fault.valid &&
+      ((below_fault & ~horizon_i.cleared) == '0);
+
+  `NVP_ASSERT(FaultHereMatches, fault_here == fault_at_horizon)
+`endif
 
 endmodule
