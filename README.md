@@ -62,7 +62,8 @@ Documents:
 ```
 make lint      # Verilator -Wall and slang on the simulation and the shipped build
 make elab      # Yosys: no latch, loop or bad driver, port paths as specified, reset on flop clears only,
-               # no input of nvp_vrf or nvp_tcm reaching a macro pin (or nvp_vrf's wrdone_o)
+               # no input of nvp_vrf or nvp_tcm reaching a macro pin (or nvp_vrf's wrdone_o),
+               # every nvp_tcm macro pin a flop or one multiplexer between flops
 make test      # unit and top-level tests; closes with "N passed, N failed"
 make coverage  # line, branch and cover-point coverage of what make test ran
 make mutants   # the mutant table (dv/mutants/mutants.tsv) against the unit tests
@@ -82,19 +83,17 @@ make gate-count-verilator # nvp_count's netlist in lockstep with its RTL in Veri
 
 `bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
 `build/venv`) and runs lint, elab, mutants, formal, test and coverage, printing
-the time of each. On eight cores, with no layout beside it but `make
-formal-induction` at two tasks at a time for its first 23 minutes, the whole
-run on a clean clone of commit a189e08 took 42 minutes: lint 56 s, elab
-79 s, mutants 535 s, formal 218 s (eight tasks and the harness run at two and
-at 16 window slots), test 1,605 s and coverage 2 s. The EDA tools (Verilator 5.052,
+the time of each. On eight cores, with no layout beside it but the
+whole-design `make synth`, the run on a clean clone of commit 81bbffd took
+about 37 minutes: lint 63 s, elab 71 s, mutants 491 s, formal 183 s (eight
+tasks and the harness run at two and at 16 window slots), test 1,378 s and
+coverage 1 s. The EDA tools (Verilator 5.052,
 slang, Yosys with read_slang, eqy, SymbiYosys) are taken from the machine. `make coverage` reads
 the coverage files that `make test` leaves, so it runs after it. `make synth`,
 `make pnr` and the gate-level targets need the OpenROAD flow in `$FLOW_HOME`
 and the PDK in `$PDK_ROOT`, and the gate-level targets the netlist that `make
-synth` writes. The whole-design `make synth` took 27 minutes at a peak of
-7.4 GB on the RTL of commit cb94bf2, about 9 minutes of it in the timing of
-paths between units, beside unit tests, and it has not run on this tree's
-RTL. A unit alone takes seconds to minutes.
+synth` writes. The whole-design `make synth` took 30 minutes on commit
+81bbffd, beside a CI run. A unit alone takes seconds to minutes.
 
 Layout runs unit by unit, because the design (about 920,000 cells) is far
 past the 40,000 cells up to which one layout run is practical here. nvp_count,
@@ -112,36 +111,42 @@ alone keep it above 40,000 cells. Release 1.0 waits until every unit's layout
 passes on one tree, so it is not declared.
 
 The table gives each unit's latest layout as it ended. The rows marked "this
-tree" ran on commit 5c744a9 (nvp_mac), d98ee34 (nvp_cordic, nvp_tcm,
-nvp_issue), 0cb897e (nvp_perm, nvp_vrf, nvp_cmdq) or cb94bf2 (nvp_fma,
-nvp_loop), two at a time at four
-threads each, with nothing larger than one unit's tests beside them. For each
-of these units the RTL, `syn/nvp.sdc` and its settings in `syn/config.mk` are
-those of this tree, except nvp_vrf, nvp_tcm and nvp_perm, whose RTL changed
-after their rows (the rows say so). A finished run is read by `syn/pnr_report.py` at the end
+tree" ran on commit 5c744a9 (nvp_mac), d98ee34 (nvp_cordic, nvp_issue),
+0cb897e (nvp_perm, nvp_cmdq), cb94bf2 (nvp_fma, nvp_loop), 1c67292 (nvp_vrf),
+768d436 (nvp_tcm, this tree's RTL of the unit, whose later commits changed a
+comment only) or 61d4f18 (nvp_lsu), two at a time at four threads each, with
+nothing larger than one unit's tests beside them. For each of these units the
+RTL, `syn/nvp.sdc` and its settings in `syn/config.mk` are those of this tree,
+except nvp_perm, whose RTL changed after its row (the row says so), and
+nvp_tcm, whose row after the first attempt ran with the floorplan of this
+tree. `syn/bank_macros.tcl` places the banks of nvp_vrf as before when
+`NVP_BANK_CHANNEL_ROWS` is not set. A finished run is read by `syn/pnr_report.py` at the end
 of its log, which since commit c8317ba takes the slacks from the final netlist
 linked flat with its SPEF (`syn/pnr_timing.tcl`). The nvp_mac row was read on
 the hierarchical database, where the SPEF read leaves the nets between modules
 without their wires (see the known issues), so its setup slack is likely
 optimistic, and that run was not kept. For a run that was stopped, the
 figures are the flow's own from its global routing report or the metrics of
-its last finished stage, and they are no result. nvp_count and nvp_trap were
-laid out at full size on earlier trees, and their rows are under "Measured
-results". Their RTL has not changed since the commits that recorded those
-rows.
+its last finished stage, and they are no result. nvp_count was laid out at
+full size on an earlier tree, and its row is under "Measured results". Its
+RTL has not changed since the commit that recorded that row. nvp_trap's RTL
+changed on this tree (the horizon and the squash from flops), and its layout
+on this RTL (commit 5b919cd, 13,886 cells after global routing, +0.571 ns of
+setup slack there) was stopped in the first iteration of detailed routing with
+8,789 violations, to free the machine for CI.
 
 | Unit and size | Cells | Area | Utilization | Setup, slow / fast | Hold, slow / fast | DRC | Unrouted nets | State | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | nvp_mac, two lanes | 47,984 | 606,499 um2 | 48% | +4.516 / +7.005 ns | +0.379 / +0.100 ns | 0 | 0 | this tree, finished, passed, slacks read on the hierarchical database | `make pnr UNIT=nvp_mac NVP_PARAMS="Lanes 2"` |
 | nvp_perm, two lanes | 19,773 | 247,283 um2 | 48% | +3.156 / +6.110 ns | +0.374 / +0.150 ns | 0 | 0 | commit 0cb897e, RTL before the four-cycle squash drain of this tree, finished, passed | `make pnr UNIT=nvp_perm NVP_PARAMS="Lanes 2"` |
-| nvp_vrf, two lanes | 37,774 | 921,810 um2 | 49% | -1.420 / +3.916 ns | +0.412 / +0.151 ns | 0 | 0 | commit 0cb897e, RTL before the bank registers of this tree, finished, failed on setup at the slow corner, with the layer RC of `syn/layer_rc.tcl` and the hold repair after routing (`syn/route_hold.tcl`), which found -0.115 ns of hold after detailed routing, repaired it and routed again in the flow. The flow's own report on the hierarchical database gives -0.839 ns; the path was not read | `make pnr UNIT=nvp_vrf NVP_PARAMS="Lanes 2"` |
-| nvp_tcm, full size | 49,849 before placement | | | +1.04 ns after global routing | | 53,021 after the second iteration | | commit d98ee34, RTL before the bank registers of this tree, banks placed by `syn/bank_macros.tcl`, global routing without overflow, stopped in the third iteration of detailed routing after about two hours of it, when the time set for layouts ran out. The first attempt, with the flow's macro placer, was stopped in global routing with about 20,000 overflowing routing cells after 19 of 30 extra iterations | `make pnr UNIT=nvp_tcm` |
+| nvp_vrf, two lanes | 51,534 | 1,105,145 um2 | 50% | +1.782 / +5.229 ns | +0.062 / -0.302 ns | 0 | 0 | this tree (commit 1c67292), with the bank registers, finished, failed on hold at the fast corner. The hold repair after routing (`syn/route_hold.tcl`) found -0.117 ns on the hierarchical database, repaired it to +0.102 ns and routed again, but the flat timing of the final netlist finds -0.302 ns at `A_ADDR` of a bank macro (known issues). Route stage 96 minutes | `make pnr UNIT=nvp_vrf NVP_PARAMS="Lanes 2"` |
+| nvp_tcm, full size | 61,718 after global routing | | | +1.129 ns after global routing | | 67,031 after the second iteration | | this tree (commit 768d436), the two macros of each bank facing each other across a channel of 32 rows, stopped in the third iteration of detailed routing after 60 minutes of it, to free the machine for CI. The first attempt on this tree's bank registers, with the banks back to back, stopped in global routing, where three hold buffers at macro pins could not be placed (known issues) | `make pnr UNIT=nvp_tcm` |
 | nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | this tree, finished, passed on the second attempt, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic NVP_PARAMS="Lanes 2"` |
 | nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma NVP_PARAMS="Lanes 2"` |
 | nvp_issue, two lanes and eight registers | 41,789 before placement | | | +0.07 ns after global routing | | 28,851 after the first iteration | | this tree, global routing without overflow, stopped in the second iteration of detailed routing after 57 minutes of it, when the time set for layouts ran out | `make pnr UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"` |
 | nvp_cmdq, full size | 27,203 | 380,166 um2 | 53% | +0.178 / +4.575 ns | +0.419 / +0.103 ns | 0 | 0 | this tree (commit 0cb897e), finished, passed | `make pnr UNIT=nvp_cmdq` |
-| nvp_loop, full size | 52,083 | 915,669 um2 | 51% | +1.291 / +5.391 ns | +0.007 / +0.040 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 86 minutes) | `make pnr UNIT=nvp_loop` |
-| nvp_lsu, two lanes | | | | | | | | not run | `make pnr UNIT=nvp_lsu NVP_PARAMS="Lanes 2"` |
+| nvp_lsu, two lanes | 64,072 after global routing | | 51% | +0.003 ns after global routing | | 31,508 at 90% of the second iteration | | this tree (commit 61d4f18), global routing without overflow, setup repaired to 0 ns there, stopped in the second iteration of detailed routing after 16 minutes of it, to free the machine for CI | `make pnr UNIT=nvp_lsu NVP_PARAMS="Lanes 2"` |
+| nvp_loop, full size | 52,083 | 915,669 um2 | 51% | +1.291 / +5.391 ns | +0.007 / +0.040 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 86 minutes). On this tree the loop buffer's enables pass through the RAM wrapper's new read enable port, with the same gates as before | `make pnr UNIT=nvp_loop` |
 
 ## Features that work
 
@@ -192,19 +197,18 @@ rows.
 
 The test totals, the MAC utilization, trap point and trap entry rows and the
 rows of `make mutants`, `make formal` and `make coverage` are read from the
-logs of one CI run, `bash .ci/run` on a clean clone of commit a189e08, which
-has this tree's RTL and testbench. Later commits changed the README, the
-test plan, the induction invariants of the formal harness, after which `make
-formal` passed its 10 tasks again outside CI, and the nets from which the
-top-level harness fills its dispatch table (the same nets under nvp_top's
-names), after which ten trap, random and mixed cases and `make lint` passed. The
-other rows of `make test` keep their figures from the CI run on commit
-766383b, before the bank registers of nvp_vrf and nvp_tcm, nvp_perm's drain
-changes and the checks added since. Their cases passed in the run on commit
-a189e08, and each fails when its target is missed, but their figures were not
-read again. The `make formal-induction` row ran outside CI on this tree's RTL and harness.
-The `make synth` rows ran on the RTL of commit cb94bf2 and the `make
-gate-reset` row on earlier RTL. Rows from an earlier tree say so.
+logs of one CI run, `bash .ci/run` on a clean clone of commit 81bbffd, which
+has this tree's RTL and testbench (lint 63 s, elab 71 s, mutants 491 s,
+formal 183 s, test 1,378 s, with `make synth` running beside it). Later
+commits changed the README only. The other rows of `make test` keep their
+figures from the CI run on commit 766383b, before the bank registers of
+nvp_vrf and nvp_tcm, nvp_perm's drain changes, nvp_trap's registered outputs
+and the checks added since. Their cases passed in the run on commit 81bbffd,
+and each fails when its target is missed, but their figures were not read
+again. The `make formal-induction` row ran outside CI on the RTL and harness
+of commit 1c67292, before nvp_trap's registered outputs.
+The `make synth` rows ran on commit 81bbffd and the `make gate-reset` row on
+earlier RTL. Rows from an earlier tree say so.
 
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
@@ -223,9 +227,9 @@ gate-reset` row on earlier RTL. Rows from an earlier tree say so.
 | Every circular rotator result, worst error | 3.6 units of 2^-31 | 2^-24 of full scale (128 units) | `make test` (unit-cordic) |
 | Exhaustive angle sweep at 12 bits (VCROT, VROTA, VROTK every index) | 3.47 units of 2^-11, 0.50 of its bound | within the bound | `make test` (unit-cordic_small) |
 | Hyperbolic and linear functions, VLN and VEXP, worst error as a fraction of the specification's bound for each | VHROT 0.44, VHVEC 0.48, VLROT 0.95, VLVEC 0.51, VLN 0.85, VEXP 0.42 | at most 1 | `make test` (unit-cordic) |
-| Trap points, each resumed to the image of the uninterrupted run | 4,931 over 39 top-level cases (protection, binary32, watchpoint, interrupt, halt, abort) | at least 300 | `make test` (trap_*, fp_trap_* and trap_levels cases) |
-| Accumulators compared in all 80 bits against the model, by three readouts at n = 0, 31 and 48 at the end of each run and after an abort at the trap point | 4,432 trap points and 1,113 run ends, and after every ABORT of trap_abort and trap_abort_queues | every trap point (missed in trap_fir and trap_fir_piled, see the known issues) | `make test` (trap cases) |
-| Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case; a fault is detected in the cycle the testbench finds it the first fault of the oldest uncleared instruction, from the check reports at the unit boundaries and its own record of dispatches | interrupt and halt 19 cycles, protection 5 (1,411 traps timed), binary32 4 (609), watchpoint 3 (1,034) | at most 32 | `make test` (trap_* and fp_trap_* cases and trap_levels; an assertion in nvp_trap_ctrl also bounds it) |
+| Trap points, each resumed to the image of the uninterrupted run | 4,947 over 39 top-level cases (protection, binary32, watchpoint, interrupt, halt, abort) | at least 300 | `make test` (trap_*, fp_trap_* and trap_levels cases) |
+| Accumulators compared in all 80 bits against the model, by three readouts at n = 0, 31 and 48 at the end of each run and after an abort at the trap point | 4,580 trap points and 1,113 run ends, and after every ABORT of trap_abort and trap_abort_queues | every trap point (missed in trap_fir and trap_fir_piled, see the known issues) | `make test` (trap cases) |
+| Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case; a fault is detected in the cycle the testbench finds it the first fault of the oldest uncleared instruction, from the check reports at the unit boundaries and its own record of dispatches | interrupt and halt 19 cycles (1,829 timed), protection 7 (1,419), binary32 5 (609), watchpoint 5 (1,029), with the squash a cycle after its condition | at most 32 | `make test` (trap_* and fp_trap_* cases and trap_levels; an assertion in nvp_trap_ctrl also bounds it) |
 | AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
 | AXI4 random traffic at the top level, every R beat and B against a byte memory model | 3,600 write and 3,648 read bursts (121,282 W and 137,585 R beats), no mismatch | no mismatch | `make test` (top-level cases axi_random_1 to _3) |
 | AXI4 refused bursts (FIXED over 16 beats included) and exclusive accesses | 9,733 refused beats and 5,131 SLVERR responses, no write reaching the TCM from a refused beat, exclusive accesses answered OKAY | as the specification states | `make test` (top-level case axi_errors) |
@@ -243,10 +247,10 @@ gate-reset` row on earlier RTL. Rows from an earlier tree say so.
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Bounded formal checks of the harness (issue, register file and trap at two lanes, four registers, two groups and a window of two slots) | tag order proved for every depth by abc pdr; read order and writes at depth 11, squash and abort at 12, element and group order at 16, the invariants that tie units and collectors to the records at 10; covers reached at a depth of 12: a full window, a squash and a bank shared by two units at step 4, a dispatch after a resume at step 7, a chain at step 9, a tag wrap at step 10; the same properties and `RequestWritten` in 200,000 random cycles in Verilator at the window of two slots (30,903 dispatches, 2,414 squashes) and, simulated but not proved, at the shipped window of 16 (60,594 dispatches, 2,265 squashes, 2,135 resumes and 105 restarts after an abort, every cover hit) | every task proved to its depth, every cover reached | `make formal`, and `make formal-sim` for the window of 16 |
 | Induction of the read and write properties at two lanes, four registers, two groups and a window of four, one task per property | 145 of 145 tasks proved for every depth (48 with traps tied off, 49 with interrupts, HALT, unit faults, squashes and resumes free, 48 with ABORT as well), among them `ReadAfterWrite`, `WriteInOrder`, `RequestWritten`, `WriteOnce`, `WriteOwnGroup` and `WriteBehindHorizon` and the auxiliary invariants they rest on, with `InvariantBankWrite` for writes held in the register file's bank registers; 642 s at four tasks at a time | the first two invariants of the requirements proved with two lanes and four registers | `make formal-induction FORMAL_JOBS=4` |
-| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on the RTL of commit cb94bf2, before the bank registers of nvp_vrf and nvp_tcm | 920,151 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,562 (250,000), nvp_mac 150,885 (160,000), nvp_fma 139,083 (150,000), nvp_lsu 108,973 (120,000), nvp_perm 70,443 (90,000), nvp_vrf 66,821 and 32 macros (70,000), nvp_issue 51,752 (70,000), nvp_tcm 48,068 and 32 macros, nvp_loop 34,890 and 3 macros, nvp_cmdq 17,953, nvp_trap 10,887 and nvp_count 3,771 (115,569 together, 120,000), 63 in the top level and reset synchronizer. On this tree `make synth UNIT=nvp_vrf` counts 93,777 cells (13,025 flops), over its budget (known issues), and `make synth UNIT=nvp_tcm` 44,402 | every unit within its budget | `make synth` |
-| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on the RTL of commit cb94bf2 | +3.105 ns, from nvp_trap's commit pointer (`u_commit/head_o`) through nvp_issue and nvp_vrf into nvp_issue's next-group register (`next_o`), after gain buffering and with no wires | 0 ns or more | `make synth` |
-| Paths between units, for each of the 89 ordered pairs that a path connects, before placement at the slow corner, on the RTL of commit cb94bf2: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | 82 pairs pass, the tightest nvp_cmdq to nvp_issue (+0.073 ns, four hops). Seven fall short: nvp_trap to nvp_issue -2.895 ns (slack +3.105 ns, three hops through nvp_vrf), to nvp_fma -1.506, to nvp_mac -0.946, to nvp_perm -0.779, to nvp_cordic -0.635 (each three hops through nvp_vrf), to nvp_vrf -0.259 (two hops), and nvp_vrf to nvp_issue -0.665 (four hops through nvp_trap and nvp_lsu) | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` (fails on these pairs) |
-| Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (809 of 815) and 99.1% of branches (1,140 of 1,150); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.2%, nvp_trap 100/98.8%, nvp_vrf 100/100%, packages 100/92.9%; all 111 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
+| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on commit 81bbffd | 950,140 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,562 (250,000), nvp_mac 150,897 (160,000), nvp_fma 139,081 (150,000), nvp_lsu 109,223 (120,000), nvp_perm 70,130 (90,000), nvp_vrf 93,718 and 32 macros (70,000, over, see the known issues), nvp_issue 51,748 (70,000), nvp_tcm 50,173 and 32 macros, nvp_loop 35,012 and 3 macros, nvp_cmdq 17,858, nvp_trap 11,960 and nvp_count 3,719 (118,722 together, 120,000), 59 in the top level and reset synchronizer | every unit within its budget | `make synth` |
+| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on commit 81bbffd | +3.333 ns, from `paddr_i[5]` to `prdata_o[2]` (the APB read, a same-cycle path the specification allows), after gain buffering and with no wires | 0 ns or more | `make synth` |
+| Paths between units, for each of the 88 ordered pairs that a path connects, before placement at the slow corner, on commit 81bbffd: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | every pair passes, the tightest nvp_cmdq to nvp_issue (+0.028 ns, four hops), then nvp_vrf to nvp_issue (+0.577 ns, four hops), nvp_cordic to nvp_issue (+1.836 ns) and nvp_trap to nvp_issue (+2.070 ns, three hops, from the trap controller's state). The paths from nvp_trap's horizon now start at its flops (`u_commit/horizon_o`), nvp_trap to nvp_fma keeping +2.772 ns | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` |
+| Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (826 of 832) and 99.2% of branches (1,149 of 1,158); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.2%, nvp_trap 100/100%, nvp_vrf 100/100%, packages 100/92.9%; all 112 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
 | Layout of nvp_count alone at 64 MHz (earlier tree) | 4,588 cells, 58,302 um2 at 49% utilization; setup +7.23 ns slow and +9.78 ns fast, hold +0.53 ns slow and +0.11 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_count` |
 | Layout of nvp_trap alone at 64 MHz (earlier tree) | 13,088 cells, 163,174 um2 at 47% utilization; setup +2.241 ns slow and +6.209 ns fast, hold +0.381 ns slow and +0.102 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_trap` |
 | Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on this tree's RTL) | every control output low during reset and known after it, 38 cycles; the netlist compiles in 73 s at 9.1 GB and runs in 59 s at 3.2 GB | every control output known | `make gate-reset` |
@@ -260,19 +264,57 @@ built yet, or a weakness that is known.
 
 - Layout: nvp_mac, nvp_cordic and nvp_fma (two lanes each) and nvp_cmdq and
   nvp_loop (full size) passed with the RTL of this tree, nvp_fma and nvp_loop
-  on commit cb94bf2. nvp_count and nvp_trap passed on earlier trees with the
-  RTL they have now. nvp_issue (two lanes, eight registers) was stopped in
-  detailed routing without a result. The rows of nvp_vrf (-1.420 ns of setup
-  slack at the slow corner), nvp_tcm (stopped in detailed routing) and
-  nvp_perm (passed) are from RTL before this tree's bank registers in nvp_vrf
-  and nvp_tcm and the longer squash drain of nvp_perm (four cycles in place of
-  three), and those units have not been laid out again. nvp_lsu, whose load
-  return and bank queues changed with the TCM's bank registers, has not been
-  laid out (table under "Running the checks"). nvp_loop's hold slack at the
-  slow corner is +0.007 ns, inside the flow's 0.2 ns repair margin. Detailed
-  routing is the long stage: at four threads, two layouts at a time, it took
-  51 minutes for nvp_fma, 52 for nvp_cordic and 86 for nvp_loop, and nvp_tcm
-  had not finished after two hours.
+  on commit cb94bf2. nvp_count passed on an earlier tree with the RTL it has
+  now. nvp_vrf (two lanes) finished with 0 DRC errors and +1.782 ns of setup
+  slack at the slow corner, but missed hold by 0.302 ns at the fast corner.
+  nvp_tcm (full size), nvp_issue (two lanes, eight registers), nvp_lsu (two
+  lanes) and nvp_trap (full size, on its new RTL) were stopped in detailed
+  routing without a result. nvp_perm's row (passed) is from RTL before the
+  longer squash drain of this tree (four cycles in place of three), and it
+  has not been laid out again. nvp_loop's hold slack at the slow corner is
+  +0.007 ns, inside the flow's 0.2 ns repair margin. Detailed routing is the
+  long stage: at four threads, two layouts at a time, it took 51 minutes for
+  nvp_fma, 52 for nvp_cordic, 53 for nvp_vrf (and 43 more for the routes
+  after the hold repair and the antenna repairs) and 86 for nvp_loop.
+- Layout of nvp_vrf on commit 1c67292: the worst hold path at the fast corner
+  runs from the read word register `rd_word_q[17]` through two hold cells to
+  `A_ADDR[5]` of a bank macro, which asks for 0.478 ns of hold, with the SDC's
+  extra 0.4 ns of hold uncertainty at the macro clock pins. The macro's clock
+  arrives 0.234 ns after the flop's in the flat timing. The hold repair after
+  routing (`syn/route_hold.tcl`) times the hierarchical database, where the
+  SPEF read leaves the nets that cross a module boundary without their wires,
+  among them the nets into each bank's wrapper, and it ended at +0.102 ns.
+  That the missing wires explain the whole difference is likely but was not
+  checked. The next attempt is to lay out nvp_vrf with a flat database
+  (`OPENROAD_HIERARCHICAL` off), so that every repair times the nets as the
+  final report does. The bank registers took setup at the slow corner from
+  -1.420 ns to +1.782 ns. The final SPEF names 20-odd antenna diodes that
+  the final netlist does not hold, and `syn/pnr_timing.tcl` reports 1,431
+  drivers without parasitics, which was not checked against the unit's input
+  ports.
+- Layout of nvp_tcm: two attempts on this tree's bank registers. In the
+  first, with the banks in columns of back-to-back pairs, the hold repair
+  after global routing could not place three hold buffers at the macro pins
+  of banks 4 and 12 (DPL-0036), because the 21 rows between two facing pin
+  rows of different banks had filled. In the second the two macros of each
+  bank face each other across a channel of 32 rows, with a 10 um halo
+  (`NVP_BANK_CHANNEL_ROWS` and `MACRO_PLACE_HALO` in `syn/config.mk`).
+  Global routing had no overflow and +1.129 ns of setup slack, and detailed
+  routing went from 96,940 violations after its first iteration to 67,031
+  after its second, when it was stopped. `make pnr-drc` on the report of the
+  second iteration places 19,174 of the 20,018 violations it holds (a report
+  keeps at most 10,000 of one type, so this is a sample) in the 375 um gap
+  between the second and third column of banks, where the placer put 73% of
+  the unit's 655,018 um2 of cells, at 36% density on average. They are
+  nearly all Metal2 shorts and spacing errors. The channels between facing pin
+  rows have 1 to 283 each, the power grid 445 and the macro pins 63. The next
+  floorplan is a wider middle gap (about 900 um) and a lower placement density
+  (about 0.40), neither of which has run. After global routing the second
+  attempt had 23 max slew violations in place of the 57 of the earlier layout,
+  none in the AXI slave: 14 at macro clock pins (up to 0.51 ns against
+  0.38 ns, on the leaves of the clock tree) and 9 at macro data pins (0.73 ns
+  against 0.60 ns at `A_DIN[2]` of bank 9). The flow repairs them no further
+  before detailed routing.
 - nvp_vrf is over its cell budget: `make synth UNIT=nvp_vrf` counts 93,777
   cells (13,025 flops) against 70,000, where it had 66,700 before the bank
   registers. The bank registers add 1,112 flops, and the third collector
@@ -282,16 +324,21 @@ built yet, or a weakness that is known.
   the library has no flop with an enable and every held bit takes a
   multiplexer. Clock gating of the collector entries behind a wrapper has not
   been tried. The whole design stays inside its 1,050,000 cells.
-- nvp_tcm: the read and write enables of a macro (`A_REN`, `A_WEN`) are an
-  AND of the registered enable and write flag inside `nvp_ram_1p`, after the
-  core/AXI select, so these two pins pass one gate beyond a select of flops.
-  AXI write data passes two levels of select (the entry of the write buffer
-  and the core/AXI select). `make elab` finds no path from an input port to a
-  macro pin. The AXI slot plan now keeps a one-hot entry mask per bank in
-  place of `source_q`, whose fanout gave the 57 max slew violations of the
-  earlier layout, and each bank has its own copy of the core/AXI select
-  flop. No layout has shown the slew fixed, and whether the flow keeps the
-  16 copies through repair is not known.
+- nvp_tcm: every macro input pin is a flop or one select between flops whose
+  select lines are flops, which `make elab` checks (the read and write
+  enables have flops of their own, and the write data and strobes of a bank
+  are one parallel select over the ring entries of the AXI write buffer, with
+  the core's word as default). `make synth UNIT=nvp_tcm` counts 50,240 cells
+  (3,050 flops) against 44,402 before, 6.3% more standard-cell area, and the
+  whole-design count of the unit group is under "Measured results". The
+  parallel select matches simulation only while the entry mask is one-hot,
+  which only the simulation assertion `OneEntryPerBank` checks, and formal
+  does not cover nvp_tcm. `make elab` checks that the delay and BIST pins are
+  constants but not their values, and it does not cover the loop buffer
+  macros of nvp_loop, whose enables are gates of the buffer's enable and
+  write flag as before. After global routing of the second nvp_tcm attempt
+  no slew violation was left in the AXI slave, but whether all 16 copies of
+  the slot select flop survived was not checked.
 - The register file and TCM bank registers add cycles: a load now asks for
   its register write 7 cycles after its group enters the bank queues (6
   before), and a dependent read is granted a cycle later after a register
@@ -299,11 +346,6 @@ built yet, or a weakness that is known.
   biquads from 92.7% to 92.6% (rows under "Measured results"). The bounded
   depths of `make formal` were left as they were, so each covers fewer steps
   of the longer pipeline.
-- Layout of nvp_vrf on commit 0cb897e, with `syn/layer_rc.tcl` and
-  `syn/route_hold.tcl`: hold passes, but setup is -1.420 ns at the slow corner
-  (timed flat), and the flow's report on the hierarchical database gives
-  -0.839 ns. Global routing had +0.11 ns. The failing path has not been read
-  yet.
 - Layout figures: the flow reads the final SPEF on the hierarchical database,
   and there `read_spef` leaves the drivers of nets that cross a module
   boundary without their wires. On nvp_cordic that was 14,392 drivers and
@@ -397,15 +439,13 @@ built yet, or a weakness that is known.
   write side's WREADY flop. In the RTL of this tree each beat tests against
   the banks of all earlier beats, and WREADY uses "every waiting beat taken"
   in place of the count and adder (the assertion `NewestPlannedAhead` checks
-  the two agree), and the unit has +1.04 ns after global routing. On this
-  tree the flow's macro placer packed the 32 macros in rows 80 um apart, with
-  up to two pin rows facing each gap, and global routing could not clear its
-  overflow. With the banks placed by `syn/bank_macros.tcl` in four columns of
-  back-to-back pairs, global routing had no overflow (at most 16% use on
-  Metal2), but detailed routing started from 93,430 violations and still had
-  53,021 after two iterations and about two hours, when the run was stopped.
-  After global routing the flow also reported 57 max slew violations, the
-  worst at `u_axi/source_q[9]` (3.61 ns against 2.51 ns).
+  the two agree), and the unit had +1.04 ns after global routing on commit
+  d98ee34. On that commit the flow's macro placer packed the 32 macros in
+  rows 80 um apart, and global routing could not clear its overflow. With the
+  banks in four columns of back-to-back pairs, detailed routing started from
+  93,430 violations and still had 53,021 after two iterations, when the run
+  was stopped. After global routing that layout also reported 57 max slew
+  violations, the worst at `u_axi/source_q[9]` (3.61 ns against 2.51 ns).
 - Layout of nvp_cordic: it passes with a setup repair of its own. With the
   flow's repair, the first attempt on this tree lost about 1.5 ns between the
   placement estimate at the clock tree stage (+0.02 ns) and global routing
@@ -452,30 +492,25 @@ built yet, or a weakness that is known.
   writes are not compared. The runs are zero-delay on the synthesis netlist,
   with no SDF.
 - `make synth` times the netlist before placement, with no wires, ideal
-  clocks and the nets between units buffered by gain, so its +3.105 ns of
-  setup slack is optimistic. Hold slack is -1.014 ns before the clock tree,
+  clocks and the nets between units buffered by gain, so its +3.333 ns of
+  setup slack is optimistic. Hold slack is -1.194 ns before the clock tree,
   with the SDC's extra 0.4 ns of hold margin at the register file macros. The
   flow maps for area because ABC's speed script had not finished after more
   than an hour.
-- Paths between units: `make synth` charges the wire allowance of 2.0 ns for
-  every hop from one unit into another and fails seven pairs (row under
-  "Measured results"). Every short path starts at nvp_trap's horizon or at
-  the read arbiter's record of started requests and runs through the
-  register file arbiters. From nvp_trap the horizon reaches the trap
-  controller's freeze, the dispatch freeze, nvp_issue's read request, the
-  read arbiter and `rd_issued_o` into `next_o` of nvp_issue, or it makes a
-  unit's write request valid (nvp_cordic's `may_write`) through the write
-  arbiter into a unit's written register. From nvp_vrf, `rd_started_o`
-  reaches the squash of nvp_trap, the operand ready of nvp_lsu, the read
-  grant and `rd_issued_o`. No register has been put at a unit boundary yet.
-  A register on nvp_trap's horizon output would cover the six pairs from
-  nvp_trap, by an estimate from the same paths that was not timed, at a cost
-  of a cycle between a clear and the writes waiting behind it, and a
-  register on the started requests at nvp_trap's input would cover nvp_vrf
-  to nvp_issue. The search annotates the charge on the nets with internal
-  OpenSTA calls. Clock skew between units, hold, and paths that leave a unit
-  and come back into it are not checked there. No unit has been placed in a
-  whole-design floorplan.
+- Paths between units: every pair keeps the wire allowance of 2.0 ns a hop on
+  commit 81bbffd (row under "Measured results"), after nvp_trap's outputs
+  were moved onto flops (`doc/trap.rst`, "Outputs from flops"). The horizon,
+  the commit and the fault check are worked out for the next window and
+  registered, so they add no cycle. The squash leaves from a flop a cycle
+  after its condition, which adds one cycle to trap entry. The tightest pair,
+  nvp_cmdq to nvp_issue, keeps +0.028 ns over four hops. The search annotates
+  the charge on the nets with internal OpenSTA calls. Clock skew between
+  units, hold, and paths that leave a unit and come back into it are not
+  checked there. No unit has been placed in a whole-design floorplan.
+- No equivalence check of the registered nvp_trap against its earlier
+  combinational form is part of the repository. `make formal` (in CI) checks
+  the registered values against the window (`InvariantTrapRegistered`), but
+  `make formal-induction` has not run on this harness.
 - The area rebuild of nvp_lsu_check and nvp_lsu_agen is checked by unit-lsu
   (with new region and watchpoint cases), the top-level suite, the mutants and
   SymbiYosys proofs of the changed wrap and per-lane fault logic against the
@@ -583,4 +618,4 @@ built yet, or a weakness that is known.
   enabled, so the specification contradicts itself there. A detection still
   pending when an interrupt, halt or abort trap is taken is dropped without a
   check, and a clear report for a tag the testbench does not hold is ignored.
-- CI took 42 minutes on commit a189e08, against the half hour it aims at.
+- CI took about 37 minutes on commit 81bbffd (its stages 2,186 s, with `make synth` beside it), against the ten minutes it aims at.
