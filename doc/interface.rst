@@ -198,15 +198,19 @@ Modes                       VL, fixed-point rounding and saturation, binary32
                             enables
 Sticky flags                binary32 invalid, overflow, underflow, inexact;
                             fixed-point saturation
-TCM                         128 KiB, byte addressed, 32-bit words
+TCM                         128 KiB, byte addressed, 32-bit words,
+                            little-endian (byte 4w+j is bits 8j+7 to 8j of
+                            word w)
 =========================== ====================================================
 
 Reset values: VL 64, rounding half-even, saturation on, binary32 round to
 nearest even, flush-to-zero off, traps disabled, all address registers zero,
 no loop active (every LOOPn field 0), FILL 0, flags clear, protection
 regions and watchpoints disabled and zero, neither trapped nor halted, and the
-trap record (TRAP_CAUSE, TRAP_POS, TRAP_SCALAR) 0. Vector registers, accumulators, the loop buffer and
-the TCM are not reset and hold unknown values until written.
+trap record (TRAP_CAUSE, TRAP_POS, TRAP_SCALAR) 0. Vector registers,
+accumulators, the loop buffer and the TCM are not reset. They hold unknown
+values from power-up until written, and a reset changes no TCM word except
+those that the accesses it abandons were writing.
 
 Instruction encoding
 --------------------
@@ -346,11 +350,12 @@ unchanged.
 FILL counts the entries of the outermost body written to the buffer during its
 first iteration, as of the last committed instruction (the highest committed
 position plus one, skipped entries included). The commit of the outermost LOOP
-sets FILL to 0 and FILL.FILLING. FILLING clears when the last entry of the
-outermost body commits for the first time, and FILL then stays at the body
-length until the outermost loop ends, when it returns to 0. A LOOP that opens
-a new outermost body starts again at position 0, and it is held until every
-instruction fetched from the buffer has committed.
+sets FILL to 0 and FILL.FILLING. An outermost LOOP with a count of 0 opens no
+body, so FILL stays 0 and FILLING clear. FILLING clears when the last entry
+of the outermost body commits for the first time, and FILL then stays at the
+body length until the outermost loop ends, when it returns to 0. A LOOP that
+opens a new outermost body starts again at position 0, and it is held until
+every instruction fetched from the buffer has committed.
 
 Post-modify and circular addressing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -361,8 +366,9 @@ it. With CIRC as well the result wraps into [BASE, BASE+LENGTH):
 ``ADDR' = ADDR + S1 - LENGTH`` if that is at or above ``BASE + LENGTH``,
 ``ADDR + S1 + LENGTH`` if ``ADDR + S1`` is below ``BASE``, else ``ADDR + S1``.
 
-The circular bound is the specification's rule: ``|S1| <= LENGTH``, and for
-loads and stores also ``8 * |stride| <= LENGTH``, with ADDR inside the buffer.
+The program must keep ``|S1| <= LENGTH``. A load or store checks only its own
+bound (see "Load and store instructions"), and a larger post-modify follows the
+formula above.
 Post-modify takes effect for younger instructions as soon as they are fetched,
 and is part of the committed state when the instruction commits.
 
@@ -626,7 +632,8 @@ FUNC        Effect on element i
 13 VFCVTQ   Q31 a to binary32, ``a * 2^-31`` rounded
 14 VQCVTF   binary32 a to Q31, ``a * 2^31`` rounded to an integer and clamped to
             [-2^31, 2^31-1]. A NaN gives 2^31-1. A clamped or NaN input raises
-            invalid
+            invalid alone. Otherwise a rounding that changes the value raises
+            inexact
 =========== ====================================================================
 
 A NaN result is always the quiet NaN 0x7FC00000. Invalid, overflow, underflow
@@ -1348,7 +1355,8 @@ Register map
 
 All registers are 32 bits wide at word-aligned offsets. A read of an offset not
 listed returns 0. A write to a read-only or unlisted offset has no effect and
-returns no error. "Running" means that the unit is neither idle, halted nor
+returns no error. Bits that the table does not name read 0, and writes to
+them have no effect. "Running" means that the unit is neither idle, halted nor
 trapped; a trap entry and an abort count as running. Writes to MODE, FLAGS, the protection regions and the watchpoints are
 refused with PSLVERR while the unit is running, and then have no effect.
 
