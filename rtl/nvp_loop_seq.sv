@@ -77,7 +77,6 @@ module nvp_loop_seq
   logic open_valid;
   logic [LevelW-1:0] open_level;
   logic [NVP_LOOPBUF_W-1:0] open_start;
-  logic outer_steps;
 
   logic next_from_buffer;
   logic restore_from_buffer;
@@ -140,8 +139,7 @@ module nvp_loop_seq
     end
   end
 
-  assign open_start  = in_loop ? pos_q + 1'b1 : '0;
-  assign outer_steps = ends[0] && !(branch && (branch_level != '0));
+  assign open_start = in_loop ? pos_q + 1'b1 : '0;
 
   // Next loop state
   always_comb begin
@@ -183,10 +181,12 @@ module nvp_loop_seq
           end
         end
       end
-      if (outer_steps) begin
+      // The whole outermost body is in the buffer once its last entry is taken,
+      // so FILLING clears here even when an inner level branches back
+      if (ends[0]) begin
         filling_d = 1'b0;
       end
-      if (outer_steps && !branch) begin
+      if (ends[0] && !branch) begin
         fill_d = '0;
       end
     end
@@ -301,6 +301,9 @@ module nvp_loop_seq
               (!loop_q[1].active || loop_q[0].active) && (!loop_q[2].active || loop_q[1].active))
   `NVP_ASSERT(FillInRange, fill_q <= (NVP_LOOPBUF_W + 1)'(NVP_LOOPBUF_DEPTH))
   `NVP_ASSERT(FillAheadOfFetch, !(in_loop && filling_q) || ({1'b0, pos_q} <= fill_q))
+  `NVP_ASSERT(FillingShortOfBody, !(in_loop && filling_q) || (fill_q <= {1'b0, loop_q[0].last}))
+  `NVP_ASSERT(FillAtBodyLength,
+              !(in_loop && !filling_q) || (fill_q == {1'b0, loop_q[0].last} + 1'b1))
   `NVP_ASSERT(NoFillAfterFirstPass, !(advance_i && in_loop && !filling_q) || from_buffer_o)
   `NVP_ASSERT(ParkedBeforeNextFill, !(write && parked_q))
   `NVP_COVER(CoverPark, park)
