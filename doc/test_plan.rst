@@ -25,7 +25,10 @@ unit-loop           Nested loops with coinciding ends, counts 0, 1 and 65,535,
                     a 64-entry body, loops back to back and the same kernel
                     twice, circular post-modify at both ends, squash during fill
                     and replay, no bubble from the LOOP on, the branch back
-                    out of the fill pass included
+                    out of the fill pass included. An inner loop that ends on
+                    the last outermost entry runs with a squash after each of
+                    its commits in turn, so FILL and FILLING are compared
+                    where the fill pass ends on an inner branch back
 unit-issue          The three scoreboard rules, group order, horizon and
                     commit, SYNC, window occupancy, full rate without stalls
 unit-vrf            Every operand against a register file model, age order of

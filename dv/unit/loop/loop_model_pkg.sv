@@ -196,11 +196,13 @@ package loop_model_pkg;
         if (state.filling && (position + 1 > int'(state.fill))) begin
           state.fill = 7'(position + 1);
         end
+        // The first pass is over at the outermost body's last entry, even when
+        // an inner level ends there too and branches back
+        if (position == int'(state.loop[0].last)) state.filling = 1'b0;
         for (int l = NVP_LOOP_LEVELS - 1; l >= 0; l--) begin
           if (state.loop[l].active) begin
             if (int'(state.loop[l].last) != position) break;
             state.loop[l].remaining--;
-            if (l == 0) state.filling = 1'b0;
             if (state.loop[l].remaining != 0) begin
               next = body_base + state.loop[l].start;
               break;

@@ -120,6 +120,10 @@ module tb_loop;
   logic mode_write_pending;
   nvp_mode_t mode_write_value;
 
+  // One squash forced in the first cycle that commit_index reaches a given value
+  logic forced_squash;
+  int unsigned forced_squash_at;
+
   // Coverage of the squash cases
   int unsigned squash_fill;
   int unsigned squash_inner_fill;
@@ -482,6 +486,10 @@ module tb_loop;
       commit_i.tag = tag_count;
       squash_i = (knobs.squash != 0) && ($urandom_range(999) < knobs.squash) &&
                  ((in_flight.size() > 0) || (fetch_ptr < pushed));
+      if (forced_squash && (commit_index == forced_squash_at)) begin
+        squash_i = 1'b1;
+        forced_squash = 1'b0;
+      end
       mode_wr_valid_i = mode_write_pending;
       mode_wr_i = mode_write_value;
       #1;
@@ -688,6 +696,8 @@ module tb_loop;
     slots_pending = 0;
     mode_write_pending = 1'b0;
     mode_write_value = NVP_MODE_RESET;
+    forced_squash = 1'b0;
+    forced_squash_at = 0;
     knobs = Fast;
     foreach (shadow[i]) shadow[i] = '{addr: 0, base: 0, length: 0};
     fetch_valid_i = 1'b0;
@@ -907,6 +917,23 @@ module tb_loop;
     op_mem(1'b0, 2, 1'b1, 32'h10, 1'b1);
     op_geta(2, 1'b0, 0, 1'b0);
     run("after reset", Fast);
+
+    // An inner loop ending on the last outermost entry and branching back from
+    // the fill pass, with one squash after each commit in turn. FILLING must
+    // clear at the first commit of the VLD and FILL stay at 4 from then on.
+    for (int unsigned k = 0; k < 18; k++) begin
+      first = model.expected.size();
+      op_setvl(8);
+      op_loop(2, 4);
+      op_seta(1, 32'h300, 1'b0, 0, 1'b0);
+      op_loop(3, 2);
+      op_mac();
+      op_mem(1'b0, 1, 1'b0, 0, 1'b0);
+      forced_squash = (k != 0);
+      forced_squash_at = first + k;
+      run($sformatf("inner loop ending the fill pass, squash at %0d", k), Fast);
+      if (forced_squash) fail("forced squash not taken");
+    end
 
     // Coverage that the squash tests must reach
     if (squash_fill == 0) fail("no squash during a fill pass");
