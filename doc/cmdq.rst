@@ -45,6 +45,10 @@ example, with slots 3 to 7 fetched and slot 3 released in the squash cycle,
 fetch starts again at slot 4. ``fetch_slot_o`` is the FIFO slot of the entry
 shown, which nvp_trap records for a trap.
 
+An abort (``abort_i``, one cycle) sets the commit and fetch pointers to the
+tail, which empties the FIFO. nvp_trap holds the port from the ABORT request
+up to and including that cycle, so no command is taken in it.
+
 Decode
 ------
 
@@ -87,6 +91,12 @@ body would end one entry past it and the inner LOOP is rejected with OVERLAP.
 The two rejected commands still take their entries, so VSUB runs once as a
 plain instruction after the loop. A LOOP with a count of 0 has a body like any
 other, since decode never sees the counts at run time.
+
+``abort_i`` clears these counts at the same edge that empties the FIFO,
+because the rest of a body whose first entries were discarded never arrives.
+A command taken in the next cycle is therefore decoded as outside every loop.
+For example, when an abort follows a LOOP 6 and the first entry of its body,
+the next LOOP 6 opens a new outermost body and is not rejected with OVERLAP.
 
 Scalar results
 --------------

@@ -112,6 +112,7 @@ module nvp_cmdq
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .accept_i (cmd_accept),
+      .abort_i  (abort_i),
       .instr_i  (cmd_instr_i),
       .scalar0_i(cmd_scalar0_i),
       .scalar1_i(cmd_scalar1_i),

@@ -18,6 +18,7 @@ module nvp_cmdq_decode
     /* verilator lint_on SYNCASYNCNET */
 
     input logic        accept_i,
+    input logic        abort_i,
     input logic [63:0] instr_i,
     input logic [31:0] scalar0_i,
     input logic [31:0] scalar1_i,
@@ -319,8 +320,13 @@ module nvp_cmdq_decode
     end
   end
 
+  // An abort empties the command FIFO at this edge, and the bodies of the
+  // discarded commands close with it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      remaining_q  <= '0;
+      outer_used_q <= '0;
+    end else if (abort_i) begin
       remaining_q  <= '0;
       outer_used_q <= '0;
     end else if (accept_i) begin
@@ -375,6 +381,7 @@ module nvp_cmdq_decode
 
   // Assertions
   `NVP_ASSERT(DecodeOneError, $onehot0(error_o))
+  `NVP_ASSERT(DecodeNoAcceptOnAbort, !(abort_i && accept_i))
   `NVP_ASSERT(DecodeLevelsNested, !open_level[1] || open_level[0])
   `NVP_ASSERT(DecodeLevelsNested2, !open_level[2] || open_level[1])
   `NVP_ASSERT(DecodeInnerWithinOuter,
