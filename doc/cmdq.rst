@@ -173,6 +173,12 @@ Rejections                       Every UNDEFINED rule, NESTING, BODY and
                                  SHIFT -32 on VMAC without WB, VADD, VSHR, a
                                  binary32 instruction and a load
 Rejected entry in a body         The LOOP 3 example above, entry by entry
+Abort                            Bodies left open by an abort (one entry of
+                                 LOOP 6, taken in the cycle of the ABORT
+                                 write, 60 entries of LOOP 64, three open
+                                 levels), each followed in the first cycle
+                                 after the abort by a LOOP that must open an
+                                 outermost body
 FIFO, directed                   Full FIFO, fetch without release, squash,
                                  squash with release
 Results, directed                Eight slots taken, backpressure, squash

@@ -18,9 +18,10 @@ Tests
 Test                What it covers
 =================== ============================================================
 unit-cmdq           Decode of every encoding, every rejection rule, a rejected
-                    command keeping its place in a loop body, FIFO pointers with
-                    squash, result slots with backpressure, the APB rules,
-                    reset in mid-traffic and the first transfers after it
+                    command keeping its place in a loop body, loop bodies
+                    closed by an abort, FIFO pointers with squash, result
+                    slots with backpressure, the APB rules, reset in
+                    mid-traffic and the first transfers after it
 unit-loop           Nested loops with coinciding ends, counts 0, 1 and 65,535,
                     a 64-entry body, loops back to back and the same kernel
                     twice, circular post-modify at both ends, squash during fill

@@ -53,6 +53,11 @@ package cmdq_model_pkg;
       return ErrNone;
     endfunction
 
+    // An abort discards every queued command, and with them every open body
+    function void discard();
+      body_end.delete();
+    endfunction
+
     function void accept(bit opens_loop, int body);
       close_bodies();
       if (opens_loop) begin

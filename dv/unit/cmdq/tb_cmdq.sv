@@ -65,6 +65,8 @@ module tb_cmdq;
   logic                  fetch_ready_i;
   logic                  release_i;
   logic                  squash_i;
+  logic                  abort_i;
+  logic                  cmd_hold_i;
 
   // Result slots
   logic        result_slot_free_o;
@@ -125,8 +127,8 @@ module tb_cmdq;
     .fetch_ready_i      (fetch_ready_i),
     .release_i          (release_i),
     .squash_i           (squash_i),
-    .abort_i            (1'b0),
-    .cmd_hold_i         (1'b0),
+    .abort_i            (abort_i),
+    .cmd_hold_i         (cmd_hold_i),
     .commit_slot_o      (),
     .result_slot_free_o (result_slot_free_o),
     .result_alloc_i     (result_alloc_i),
@@ -524,7 +526,8 @@ module tb_cmdq;
     end
 
     // Command FIFO
-    check(cmd_ready_o == (ready_model && queue_model.size() < NVP_CMDQ_DEPTH), "cmd_ready_o");
+    check(cmd_ready_o == (ready_model && queue_model.size() < NVP_CMDQ_DEPTH && !cmd_hold_i),
+          "cmd_ready_o");
     check(fetch_valid_o == (fetched_model < queue_model.size()), "fetch_valid_o");
     if (fetch_valid_o && fetched_model < queue_model.size()) begin
       check(fetch_uop_o == queue_model[fetched_model],
@@ -574,7 +577,7 @@ module tb_cmdq;
 
     // Edge: command FIFO. STATUS.IDLE is taken before the queue moves.
     idle_now = idle_model();
-    cmd_take = cmd_valid_i && ready_model && queue_model.size() < NVP_CMDQ_DEPTH;
+    cmd_take = cmd_valid_i && ready_model && queue_model.size() < NVP_CMDQ_DEPTH && !cmd_hold_i;
     fetch_take = fetched_model < queue_model.size() && fetch_ready_i;
     error_set = '0;
     if (queue_model.size() == NVP_CMDQ_DEPTH) seen_full++;
@@ -597,6 +600,12 @@ module tb_cmdq;
     end
     if (squash_i) fetched_model = 0;
     else if (fetch_take) fetched_model++;
+    if (abort_i) begin
+      commit_slot_model = (commit_slot_model + queue_model.size()) % NVP_CMDQ_DEPTH;
+      queue_model.delete();
+      fetched_model = 0;
+      nest.discard();
+    end
     if (cmd_take) queue_model.push_back(expected);
 
     // Edge: results
@@ -610,6 +619,10 @@ module tb_cmdq;
     end
     if (squash_i) pending_model = 0;
     else if (result_alloc_i) pending_model++;
+    if (abort_i) begin
+      results_model.delete();
+      pending_model = 0;
+    end
 
     // Edge: registers
     error_clear = '0;
@@ -707,6 +720,8 @@ module tb_cmdq;
     fetch_ready_i = 1'b0;
     release_i = 1'b0;
     squash_i = 1'b0;
+    abort_i = 1'b0;
+    cmd_hold_i = 1'b0;
     result_alloc_i = 1'b0;
     result_push_i = 1'b0;
     result_data_i = '0;
@@ -1077,6 +1092,82 @@ module tb_cmdq;
     check(queue_model.size() == 5 && queue_model[2].rejected && queue_model[3].rejected &&
           !queue_model[4].rejected, "five entries, two of them rejected");
     drain();
+  endtask
+
+  // CTRL.ABORT as nvp_trap answers it: the command port held from the request
+  // on, and the FIFO emptied in the last cycle of the hold. The command waiting
+  // on the port is taken in the first cycle after that.
+  task automatic abort_then_send(logic [63:0] word, logic [31:0] s0 = '0);
+    cmd_hold_i = 1'b1;
+    cmd_valid_i = 1'b1;
+    cmd_instr_i = word;
+    cmd_scalar0_i = s0;
+    steps(3);
+    abort_i = 1'b1;
+    step();
+    check(!cmd_fire, "command taken during the abort");
+    abort_i = 1'b0;
+    cmd_hold_i = 1'b0;
+    step();
+    check(cmd_fire, "command not taken in the first cycle after the abort");
+    cmd_valid_i = 1'b0;
+  endtask
+
+  // The bodies of discarded commands are closed, so the first LOOP after an
+  // abort opens an outermost body
+  task automatic test_abort_bodies();
+    apb_request_t request;
+    logic [31:0] data;
+    $display("decode: loop bodies discarded by an abort");
+    drain();
+    apb_write(RegError, 32'hF);
+    apb_write(RegIrqStatus, 32'hF);
+
+    // One entry of LOOP 6 has arrived, and it comes in the cycle of the write
+    send(encode(0, NVP_CTRL_SETVL), 8);
+    send(encode(0, NVP_CTRL_LOOP, 0, 0, 6), 2);
+    request = '{write: 1'b1, offset: RegCtrl, data: 32'h4, strobe: 4'hF};
+    apb_requests.push_back(request);
+    step();
+    cmd_valid_i = 1'b1;
+    cmd_instr_i = encode(1, NVP_MAC_VADD);
+    step();
+    check(apb_done && !apb_error && cmd_fire, "VADD and the ABORT write in one cycle");
+    abort_then_send(encode(0, NVP_CTRL_LOOP, 0, 0, 6), 1);
+    for (int n = 1; n <= 7; n++) send(encode(0, NVP_CTRL_RET), n);
+    step();
+    check(queue_model.size() == 8 && fetch_valid_o && fetch_uop_o.func == NVP_CTRL_LOOP &&
+          !fetch_uop_o.rejected, "LOOP after the abort is queued as a LOOP");
+    expect_read(RegError, 32'h0);
+    apb_read(RegIrqStatus, data);
+    check(!data[3], "IRQ_STATUS.ERROR after the abort");
+    drain();
+
+    // 60 entries of LOOP 64 have arrived, so a nested LOOP 64 would break BODY
+    auto_drain();
+    send(encode(0, NVP_CTRL_LOOP, 0, 0, 64), 3);
+    repeat (60) send(encode(0, NVP_CTRL_NOP));
+    apb_write(RegCtrl, 32'h4);
+    abort_then_send(encode(0, NVP_CTRL_LOOP, 0, 0, 64), 3);
+    send(encode(0, NVP_CTRL_LOOP, 0, 0, 10), 2);
+    repeat (63) send(encode(0, NVP_CTRL_NOP));
+    step();
+    expect_read(RegError, 32'h0);
+    drain();
+
+    // Three levels open, so a LOOP would break NESTING
+    send(encode(0, NVP_CTRL_LOOP, 0, 0, 10), 2);
+    send(encode(0, NVP_CTRL_LOOP, 0, 0, 8), 2);
+    send(encode(0, NVP_CTRL_LOOP, 0, 0, 6), 2);
+    apb_write(RegCtrl, 32'h4);
+    abort_then_send(encode(0, NVP_CTRL_LOOP, 0, 0, 4), 2);
+    send(encode(0, NVP_CTRL_LOOP, 0, 0, 3), 2);
+    send(encode(0, NVP_CTRL_LOOP, 0, 0, 2), 2);
+    repeat (2) send(encode(1, NVP_MAC_VADD));
+    step();
+    expect_read(RegError, 32'h0);
+    drain();
+    apb_write(RegIrqStatus, 32'hF);
   endtask
 
   // Command FIFO pointers, directed
@@ -1456,6 +1547,7 @@ module tb_cmdq;
     test_decode_directed();
     test_rejections();
     test_rejected_in_body();
+    test_abort_bodies();
     test_fifo_directed();
     test_results_directed();
     test_reset_edges();
