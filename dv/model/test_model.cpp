@@ -610,7 +610,7 @@ void test_loop_sequence() {
   };
   const Expect expect[] = {
       {2, true, 0, false, 0, true}, {2, true, 0, false, 1, true}, {2, true, 2, true, 2, true},
-      {2, true, 2, true, 3, true},  {2, true, 1, true, 4, true},  {2, true, 1, true, 4, true},
+      {2, true, 2, true, 3, true},  {2, true, 1, true, 4, false}, {2, true, 1, true, 4, false},
       {1, true, 0, false, 4, false}, {1, true, 0, false, 4, false}, {1, true, 2, true, 4, false},
       {1, true, 2, true, 4, false}, {1, true, 1, true, 4, false}, {1, true, 1, true, 4, false},
       {0, false, 0, false, 0, false}, {0, false, 0, false, 0, false}};
