@@ -7,7 +7,7 @@
 // Every macro pin comes from a flop of this unit, through one select at most:
 // a core access is granted a cycle ahead of its phase and held in a register
 // stage, and the slave plans its slot in phase 3 and takes its read data in
-// phase 1.
+// phase 1. The reset reaches the macros through their enables alone.
 `include "nvp_assert.svh"
 
 module nvp_tcm
@@ -179,29 +179,27 @@ module nvp_tcm
     // Each bank has its own copy of the slot select, which drives fourteen
     // selects. The keep stops synthesis from merging the sixteen copies back
     // into one flop.
+    //
+    // The select has no reset, because its clear would land with the skew of
+    // the reset tree and could switch the address, data and write pins while
+    // a macro is still enabled. It follows the phase in reset as well, so it
+    // is set in the first cycle after reset. That phase 0 carries no access,
+    // because both enables are still clear.
     (* keep *)
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        core_slot_q <= 1'b0;
-      end else begin
-        core_slot_q <= grant_phase;
-      end
+    always_ff @(posedge clk_i) begin
+      core_slot_q <= grant_phase;
     end
 
-    // Core access stage
+    // Core access stage, enables
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         core_en_q <= '0;
-        core_we_q <= 1'b0;
-        core_re_q <= 1'b0;
         read_q    <= 1'b0;
         macro_q   <= '0;
       end else begin
         for (int m = 0; m < Macros; m++) begin
           core_en_q[m] <= core_gnt_o[b] && (core_row_i[b][NVP_TCM_ROW_W-1-:SelectW] == SelectW'(m));
         end
-        core_we_q <= core_we_i[b];
-        core_re_q <= !core_we_i[b];
         read_q <= core_en_q != '0 && !core_we_q;
         if (core_en_q != '0 && !core_we_q) begin
           macro_q <= core_macro_q;
@@ -209,7 +207,12 @@ module nvp_tcm
       end
     end
 
+    // Core access stage, other pins. The reset reaches a macro through A_MEN
+    // alone, so these flops have no reset and load in every cycle. Nothing
+    // reads them but with core_en_q, which the reset clears.
     always_ff @(posedge clk_i) begin
+      core_we_q    <= core_we_i[b];
+      core_re_q    <= !core_we_i[b];
       core_macro_q <= core_row_i[b][NVP_TCM_ROW_W-1-:SelectW];
       core_addr_q  <= core_row_i[b][MacroAddrW-1:0];
       core_wdata_q <= core_wdata_i[b];
@@ -273,7 +276,12 @@ module nvp_tcm
     // The AXI plan holds its row from phase 0 through the capture in phase 1
     assign axi_rdata[b] = macro_rdata[axi_row[b][NVP_TCM_ROW_W-1-:SelectW]];
 
-    `NVP_ASSERT(SlotFollowsPhase, core_slot_q == (phase_q != 2'd0))
+    // The first cycle after reset is a phase 0 with the core slot selected
+    // and both enables clear
+    `NVP_ASSERT(SlotFollowsPhase,
+                phase_q != 2'd0 || $past(phase_q) == 2'd3 |-> core_slot_q == (phase_q != 2'd0))
+    `NVP_ASSERT(FirstSlotUnused,
+                phase_q == 2'd0 && $past(phase_q) != 2'd3 |-> core_en_q == '0 && axi_en[b] == '0)
     `NVP_ASSERT(CoreStageInCoreSlot, core_en_q != '0 |-> core_slot_q)
     `NVP_ASSERT(EntryInAxiSlot, axi_entry[b] != '0 |-> !core_slot_q)
   end

@@ -290,26 +290,29 @@ module nvp_tcm_axi
     end
   end
 
-  // The entries are cleared after the slot, so that nvp_tcm can use them as
-  // the select lines of the write data with the core's data as default.
+  // Plan state and macro enables
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_first_q <= 1'b0;
-      read_en_q <= '0;
-      write_en_q <= '0;
-      row_q <= '0;
-      entry_q <= '0;
       enable_q <= '0;
-    end else begin
-      entry_q <= '0;
-      if (plan) begin
-        write_first_q <= !write_first_q;
-        read_en_q <= read_en_d;
-        write_en_q <= write_en_d;
-        row_q <= row_d;
-        entry_q <= entry_d;
-        enable_q <= enable_d;
-      end
+    end else if (plan) begin
+      write_first_q <= !write_first_q;
+      enable_q <= enable_d;
+    end
+  end
+
+  // Other bank pins. The reset may reach a macro through A_MEN alone, so
+  // these flops have no reset. They matter only while enable_q is set, which
+  // the same plan loads. The entries are cleared after the slot, so that
+  // nvp_tcm can use them as the select lines of the write data with the
+  // core's data as default, and they load in every cycle, reset included.
+  always_ff @(posedge clk_i) begin
+    entry_q <= '0;
+    if (plan) begin
+      read_en_q <= read_en_d;
+      write_en_q <= write_en_d;
+      row_q <= row_d;
+      entry_q <= entry_d;
     end
   end
 
@@ -354,10 +357,12 @@ module nvp_tcm_axi
   `NVP_ASSERT(BankReadOrWrite, (read_en_d & write_en_d) == '0)
   for (genvar b = 0; b < Banks; b++) begin : g_check
     `NVP_ASSERT(OneEntryPerBank, $onehot0(entry_q[b]))
-    `NVP_ASSERT(EntryOnWrite, slot |-> write_en_q[b] == (entry_q[b] != '0))
+    `NVP_ASSERT(EntryOnWrite, slot && enable_q[b] != '0 |-> write_en_q[b] == (entry_q[b] != '0))
+    `NVP_ASSERT(EntryOnEnabledBank, entry_q[b] != '0 |-> enable_q[b] != '0)
     `NVP_ASSERT(EntryInSlotOnly, !slot |-> entry_q[b] == '0)
     `NVP_ASSERT(OneMacroPerBank, $onehot0(enable_q[b]))
-    `NVP_ASSERT(ReadEnableOnRead, read_en_q[b] == (enable_q[b] != '0 && !write_en_q[b]))
+    `NVP_ASSERT(ReadEnableOnRead, enable_q[b] != '0 |-> read_en_q[b] == !write_en_q[b])
+    `NVP_ASSERT(ReadEnablePlanned, plan |-> read_en_d[b] == (enable_d[b] != '0 && !write_en_d[b]))
   end
   `NVP_ASSERT(ReadPriorityTakesAll,
               plan && !write_first_q && (read_clash & read_valid) == '0 |-> read_take == read_valid)

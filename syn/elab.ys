@@ -90,3 +90,14 @@ select -assert-none @tcm_selects %ci1 @tcm_selects %d %ci1 t:* %i t:$*dff* %d
 select -assert-count 1 t:RM_IHPSG13_1P_1024x32_c2_bm_bist %ci1:+RM_IHPSG13_1P_1024x32_c2_bm_bist[A_CLK] w:* %i
 select -assert-count 1 t:RM_IHPSG13_1P_1024x32_c2_bm_bist %ci1:+RM_IHPSG13_1P_1024x32_c2_bm_bist[A_CLK] w:clk_i %i
 select -assert-none t:RM_IHPSG13_1P_1024x32_c2_bm_bist %ci1:+RM_IHPSG13_1P_1024x32_c2_bm_bist[A_DLY,A_BIST_CLK,A_BIST_EN,A_BIST_MEN,A_BIST_WEN,A_BIST_REN,A_BIST_ADDR,A_BIST_DIN,A_BIST_BM] w:* %i
+
+# The reset's assertion is not timed, so it may reach a macro only through
+# A_MEN. No flop with an asynchronous clear, set or load may drive any other
+# input pin, a select in front of one included. The second test shows that
+# the cell types still match the flops behind A_MEN, so that the first one
+# cannot pass by matching nothing.
+select -set tcm_async t:$adff* t:$aldff* t:$dffsr*
+select -set tcm_held t:RM_IHPSG13_1P_1024x32_c2_bm_bist %ci1:-RM_IHPSG13_1P_1024x32_c2_bm_bist[A_CLK,A_MEN]
+select -set tcm_enables t:RM_IHPSG13_1P_1024x32_c2_bm_bist %ci1:+RM_IHPSG13_1P_1024x32_c2_bm_bist[A_MEN]
+select -assert-none @tcm_held %ci*:@tcm_stop @tcm_async %i
+select -assert-any @tcm_enables %ci*:@tcm_stop @tcm_async %i

@@ -298,6 +298,58 @@ module tb_tcm;
     end
   end
 
+  // Macro pins across the assertion of the reset. Zero-delay simulation
+  // clears every flop at once, so a pin other than A_MEN that changes here
+  // would change on silicon while the enables may still be high.
+  localparam int unsigned Macros = nvp_tcm_pkg::NVP_TCM_MACROS;
+  localparam int unsigned PinW = 2 + nvp_tcm_pkg::NVP_TCM_MACRO_W + 64;
+
+  bit pins_sampled = 1'b0;
+  int resets_checked = 0;
+
+  always @(posedge clk_i) begin
+    #1;
+    pins_sampled = 1'b1;
+  end
+
+  always @(negedge rst_ni) begin
+    #1;
+    if (pins_sampled) resets_checked++;
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_pins
+    for (genvar m = 0; m < Macros; m++) begin : g_macro_pins
+      logic [PinW-1:0] pins;
+      logic [PinW-1:0] held;
+
+      assign pins = {
+        u_tcm.g_bank[b].g_macro[m].u_ram.we_i,
+        u_tcm.g_bank[b].g_macro[m].u_ram.re_i,
+        u_tcm.g_bank[b].g_macro[m].u_ram.addr_i,
+        u_tcm.g_bank[b].g_macro[m].u_ram.wdata_i,
+        u_tcm.g_bank[b].g_macro[m].u_ram.wmask_i
+      };
+
+      always @(posedge clk_i) begin
+        #1;
+        held = pins;
+      end
+
+      always @(negedge rst_ni) begin
+        #1;
+        if (pins_sampled) begin
+          if (u_tcm.g_bank[b].g_macro[m].u_ram.en_i) begin
+            fail($sformatf("bank %0d macro %0d enabled in reset", b, m));
+          end
+          if (pins !== held) begin
+            fail($sformatf("bank %0d macro %0d: reset moved {we, re, addr, wdata, wmask} %h to %h",
+                           b, m, held, pins));
+          end
+        end
+      end
+    end
+  end
+
   // Handshake times for the rate measurement and the first cycle after reset
   longint r_beats = 0;
   longint w_beats = 0;
@@ -1245,6 +1297,7 @@ module tb_tcm;
     $display("%0d writes (%0d with errors), %0d reads, %0d error beats read, %0d core reads checked",
              writes_done, write_errors_seen, reads_done, read_errors_seen, core_reads_checked);
     if (write_errors_seen == 0 || read_errors_seen == 0) fail("no error responses exercised");
+    if (resets_checked == 0) fail("no reset in mid-traffic checked at the macro pins");
     if (core_reads_checked < 1000) fail("too few core reads checked");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
