@@ -304,13 +304,62 @@ AW and AR handshakes complete at the edge after that (edge 4 in the count of
 the specification's "Reset" section). WREADY sets at the edge of the first AW
 handshake at the earliest, which puts the first W beat at edge 5.
 
-The bank enables of the slot come straight from the plan flops, and the core
-stage's enables from flops of their own, which the reset clears as well. A simulation that starts in reset without a reset edge
-leaves these flops random until the first clock edge, so ``unit-tcm`` makes a
-reset edge before its first clock and the top-level harness gives one clock
-edge in reset before anything else. A bank write that random flops make at
-such a first edge lands in memory whose contents are undefined after power-up
-anyway. A reset drops every open burst, the one in ``next_q`` and those in the
+The assertion of the reset is not timed. The SDC cuts ``rst_ni``, and
+recovery and removal cover only its release, so the clears land across the
+unit with the skew of the reset tree. The TCM keeps its contents over a
+reset, and a clear that reached an address, data or select flop ahead of the
+enables of a busy bank would let a clock edge in between write a wrong word
+to a wrong row. The rule is therefore that the assertion of the reset may
+change only A_MEN of a macro. Every other input pin, and every select in
+front of one, keeps its value until an edge after A_MEN has fallen. The
+register file and the loop buffer are outside this rule, because the
+specification leaves their contents unknown after a reset.
+
+We meet the rule by giving the asynchronous clear to the enable flops alone:
+
+============================================= ========== ====================
+Flops                                         Reset      Loaded
+============================================= ========== ====================
+``core_en_q``                                 cleared    every cycle
+``enable_q``                                  cleared    at the plan
+``core_slot_q``                               none       every cycle
+``core_we_q``, ``core_re_q``                  none       every cycle
+``core_addr_q``, ``core_wdata_q``             none       every cycle
+``entry_q``                                   none       every cycle, zero
+                                                         but at the plan
+``read_en_q``, ``write_en_q``, ``row_q``      none       at the plan
+``data_q`` and ``strb_q`` of the write ring   none       with a W beat
+============================================= ========== ====================
+
+At an edge near the assertion a macro thus sees the access that was in
+flight, or the same pins with A_MEN low. A flop without reset may load a
+wrong value at such an edge from logic whose flops are clearing, but the
+macro samples that value at the next edge, by which A_MEN is low. We rely
+on two facts. First,
+A_MEN low makes the macro ignore every other pin (the operation table of the
+datasheet, with A_BIST_EN tied low). A_WEN and A_REN only choose the
+operation while A_MEN is high, and the macro's timing checks treat them like
+the address, so they are held as well. Second, the skew of the reset tree is
+far below the 15.625 ns period, so every enable is low at the second edge
+after the reset starts to assert. A clear that lands in the setup and hold
+window of A_MEN leaves that one access open, at the row and with the data it
+already had.
+
+A flop without reset must not matter until it is loaded. Nothing reads
+``read_en_q``, ``write_en_q`` or ``row_q`` while ``enable_q`` is clear, and
+the plan loads them together with it. The core stage's bits are read only
+with ``core_en_q``, which is clear after reset. ``core_slot_q`` and
+``entry_q`` load in every cycle, reset included. Because the phase counter is
+held at 0 in reset, the slot select loads as if a core phase followed and is
+set in the first cycle after reset. That cycle is a phase 0 with no plan
+behind it and the core stage clear, so it carries no access.
+
+A simulation that starts in reset without a reset edge leaves the enables
+random until the first clock edge, so ``unit-tcm`` makes a reset edge before
+its first clock and the top-level harness gives one clock edge in reset
+before anything else. A bank write that random flops make at such a first
+edge lands in memory whose contents are undefined after power-up anyway. A
+reset drops every open burst, the one in ``next_q`` and those in the
 response queue included, and the master has to be reset with the unit.
 
 Checks
@@ -321,11 +370,15 @@ held until ready, payload stable while waiting, WLAST on the last beat, R only
 from a filled entry, B only once its entries are written. The plan asserts
 that a bank is read or written but not both, that no bank is needed at two
 rows, that each bank has at most one macro enabled and one write entry, that
-the write entry is set in the slot alone and that the read bit is set exactly
-for an enabled bank that is not written.
+the write entry is set in the slot alone and only for an enabled bank, and
+that the plan sets the read bit exactly for an enabled bank that is not
+written. The read and write bits are checked only for an enabled bank,
+because they have no reset and hold stale values until the first plan.
 nvp_tcm asserts that nothing is granted in phase 3, that every request is
 granted in the other phases, that the slot select of each bank follows the
-phase counter and that the core stage holds an access only for a core phase. ``NoReadyInReset`` and
+phase counter in every cycle but the first after reset, that both enables
+are clear in that cycle and that the core stage holds an access only for a
+core phase. ``NoReadyInReset`` and
 ``NoBankInReset`` check the cycle after every edge at which the reset is
 asserted, which includes the cycle after the edge at which it ends.
 
@@ -377,6 +430,14 @@ BIST and delay pins constant    A_BIST_EN from ``en_i``
 A_CLK is ``clk_i``              A_CLK as ``clk_i && en_i``
 =============================== =============================================
 
+A third check covers the reset rule. It takes the cone back from every macro
+input pin but A_CLK and A_MEN, stopping at flops and macros as before, and
+fails when the cone holds a flop with an asynchronous clear, set or load (a
+``$adff``, ``$aldff`` or ``$dffsr`` cell of any variant). It also requires
+such flops in the cone of A_MEN, so that it cannot pass on an empty
+selection. A clear on the slot select, on the core stage's write or read bit
+or on any plan register but ``enable_q`` makes it fail and lists the flop.
+
 ``unit-tcm`` (``dv/unit/tcm``) drives the slave from its own AXI master and
 checks it against a byte-level memory model, with core traffic in another
 region checked against the same model. The core checks follow the frame
@@ -392,33 +453,36 @@ cycle, and reaches ten open bursts in each direction. The reset case hits a
 read and a write burst in the middle, with one more write and two more reads
 accepted behind them, holds AW, W and AR through the reset and checks that
 nothing is taken at the first edge after it, that AW and AR are taken at the
-second and that W is taken at the third. INCR bursts that carry out of bit 31
-come both as directed cases (two 8-byte beats and four 4-byte beats at
-0xFFFFFFF8, sixteen 1-byte beats at 0xFFFFFFFA, 256 8-byte beats at
-0xFFFFFC00) and now and then among the random bursts, and a read of the
+second and that W is taken at the third. When that reset falls, every macro
+must have A_MEN low and its other input pins at the values they had before.
+Zero-delay simulation clears every flop at once, so a pin that moves there
+would move on silicon while its enable may still be high. INCR bursts that
+carry out of bit 31 come both as directed cases (two 8-byte beats and four
+4-byte beats at 0xFFFFFFF8, sixteen 1-byte beats at 0xFFFFFFFA, 256 8-byte
+beats at 0xFFFFFC00) and now and then among the random bursts, and a read of the
 bottom 1 KiB of the TCM afterwards shows that none of them wrote there. The
 handshake checks include the ready rules in cycles in which the valid is low.
 
 Timing
 ------
 
-``make synth UNIT=nvp_tcm`` gives 50,240 cells, 3,050 of them flops, beside
+``make synth UNIT=nvp_tcm`` gives 50,072 cells, 3,050 of them flops, beside
 the 32 macros:
 
 ======================================== =======
 Part                                     Cells
 ======================================== =======
-nvp_tcm itself (core stage, selects)     17,007
-nvp_tcm_axi itself (plan)                11,231
-nvp_tcm_axi_read with its generator      12,877
-nvp_tcm_axi_write with its generator     9,061
+nvp_tcm itself (core stage, selects)     17,017
+nvp_tcm_axi itself (plan)                10,967
+nvp_tcm_axi_read with its generator      12,869
+nvp_tcm_axi_write with its generator     9,155
 nvp_ram_1p wrappers                      96
 ======================================== =======
 
 The select of the write data is what grew. Before the read and write bits
 got flops of their own and the write data its single select, the same
 target gave 44,402 cells with 3,018 flops, and the standard cells took
-519,288 um2 against 551,832 um2 now (the chip area of ``synth_stat.txt``
+519,288 um2 against 554,470 um2 now (the chip area of ``synth_stat.txt``
 less the 32 macros). The entry select was then an AND-OR in nvp_tcm_axi
 followed by the slot select in nvp_tcm, which the flow's ABC area script
 maps into AND-OR-invert cells. The parallel case of eight entries with the
