@@ -567,11 +567,13 @@ bool Model::Impl::step(Committed& out) {
   size_t next = pc + 1;
   if (in_body) {
     if (filling && static_cast<uint32_t>(position) + 1 > fill) fill = position + 1;
+    // The fill ends at the first commit of the outermost body's last entry, even when an inner
+    // level that ends on the same entry branches back and level 0 does not step yet
+    if (loop[0].last == static_cast<uint32_t>(position)) filling = false;
     for (int level = kLevels - 1; level >= 0; --level) {
       if (!loop[level].active) continue;
       if (loop[level].last != static_cast<uint32_t>(position)) break;
       --loop[level].remaining;
-      if (level == 0) filling = false;
       if (loop[level].remaining > 0) {
         next = base + loop[level].start;
         break;

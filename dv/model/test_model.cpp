@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "nvp_asm.h"
+#include "nvp_asm_fp.h"
 #include "nvp_model.h"
 #include "programs.h"
 #include "test_model_units.h"
@@ -610,7 +611,7 @@ void test_loop_sequence() {
   };
   const Expect expect[] = {
       {2, true, 0, false, 0, true}, {2, true, 0, false, 1, true}, {2, true, 2, true, 2, true},
-      {2, true, 2, true, 3, true},  {2, true, 1, true, 4, true},  {2, true, 1, true, 4, true},
+      {2, true, 2, true, 3, true},  {2, true, 1, true, 4, false}, {2, true, 1, true, 4, false},
       {1, true, 0, false, 4, false}, {1, true, 0, false, 4, false}, {1, true, 2, true, 4, false},
       {1, true, 2, true, 4, false}, {1, true, 1, true, 4, false}, {1, true, 1, true, 4, false},
       {0, false, 0, false, 0, false}, {0, false, 0, false, 0, false}};
@@ -1150,6 +1151,48 @@ void test_traps() {
     tally.check_eq(point.slot, 7, "slots count on across the abort");
   }
 
+  // A watchpoint on the load that ends both bodies. The second inner pass traps after the load
+  // has committed once, so the fill is over and FILL holds the body length.
+  {
+    Model model;
+    model.set_watchpoint(0, Watchpoint{0x6000, 0xffffffff, true, true, false});
+    const std::vector<Command> program = {setvl(8), loop(2, 4), seta(1, 0x6000), loop(3, 2),
+                                          valu(kVadd, 3, 4, 5, kSrcVector), vld(7, 1)};
+    for (const Command& command : program) model.push(command);
+    Committed state;
+    std::vector<uint32_t> fills;
+    for (int guard = 0; guard < 100; ++guard) {
+      if (model.commit(state)) continue;
+      if (!model.trapped()) break;
+      const Committed& stopped = model.trap_record().state;
+      fills.push_back(uint32_t{stopped.filling} << 8 | stopped.fill);
+      tally.check_eq(model.trap_record().point.position, 3, "load position at a trap");
+      model.resume();
+    }
+    const std::vector<uint32_t> expected = {0x103, 0x004, 0x004, 0x004, 0x004, 0x004};
+    tally.check_eq(fills.size(), expected.size(), "one trap per load");
+    for (size_t i = 0; i < fills.size() && i < expected.size(); ++i) {
+      tally.check_eq(fills[i], expected[i], "FILL at trap " + std::to_string(i));
+    }
+  }
+
+  // ABORT while a body has not all arrived: the discarded body leaves decode nothing, so the
+  // next LOOP opens an outermost body
+  {
+    Model model;
+    const std::vector<Command> open = {setvl(8), loop(2, 6), valu(kVadd, 1, 10, 11, kSrcVector)};
+    for (const Command& command : open) model.push(command);
+    Committed state;
+    while (model.commit(state)) {
+    }
+    model.abort(open.size());
+    std::vector<Command> after = {setvl(8), loop(3, 6)};
+    for (uint32_t value = 1; value <= 7; ++value) after.push_back(ret(value));
+    const std::vector<uint32_t> results = run(model, after);
+    tally.check_eq(model.error_bits(), 0, "no rejection after the abort");
+    tally.check_eq(results.size(), 19, "body of six runs three times");
+  }
+
   // Random programs under random regions, watchpoints and interrupt points end with the image
   // of the run without traps
   for (uint32_t seed = 1; seed <= 12; ++seed) {
@@ -1221,6 +1264,84 @@ void test_traps() {
   }
 }
 
+// MODE.VL written while trapped: the resumed instruction runs elements e to VL-1 of the new VL,
+// and none when e is at or above it
+void test_resume_lowered_vl() {
+  constexpr uint32_t kOne = 0x3f800000;
+  constexpr uint32_t kThree = 0x40400000;
+  constexpr uint32_t kLargest = 0x7f7fffff;
+  constexpr uint32_t kInfinity = 0x7f800000;
+  constexpr uint32_t kSeed = 0xa5a50000;
+  struct Case {
+    uint32_t element;
+    uint32_t vl;
+  };
+  for (const Case& c : {Case{42, 41}, Case{21, 17}, Case{42, 42}, Case{42, 45}}) {
+    const std::string name =
+        "VFMUL at " + std::to_string(c.element) + ", VL " + std::to_string(c.vl);
+    Model model;
+    for (uint32_t i = 0; i < 64; ++i) {
+      model.set_tcm(0x1800 + i, i == c.element ? kLargest : kOne);
+      model.set_vreg(7, static_cast<int>(i), kSeed | i);
+    }
+    const std::vector<Command> program = {
+        setvl(64), seta(0, 0x6000), vld(6, 0),
+        setmode(mode_bits(kHalfEven, true, 0, false, true)),
+        vfp(kVfmul, 7, 6, 0, 0, kSrcScalar, kThree), ret(0x5eed0041)};
+    for (const Command& command : program) model.push(command);
+    Committed state;
+    while (model.commit(state)) {
+    }
+    tally.check(model.trapped(), name + " traps");
+    tally.check_eq(model.trap_record().cause, kCauseBinary32, name + " cause");
+    tally.check_eq(model.trap_record().element, c.element, name + " element");
+
+    model.set_mode(c.vl);
+    model.resume();
+    tally.check(model.commit(state), name + " commits after the resume");
+    tally.check(model.commit(state) && !model.trapped(), name + " RET commits");
+    uint32_t value = 0;
+    tally.check(model.pop_result(value) && value == 0x5eed0041, name + " RET returns");
+    for (uint32_t i = 0; i < 64; ++i) {
+      uint32_t expected = kSeed | i;
+      if (i < c.element) expected = kThree;
+      if (i == c.element && i < c.vl) expected = kInfinity;
+      if (i > c.element && i < c.vl) expected = kThree;
+      tally.check_eq(model.vreg(7, static_cast<int>(i)), expected,
+                     name + " v7[" + std::to_string(i) + "]");
+    }
+    const uint32_t flags = c.element < c.vl ? kFlagOverflow | kFlagInexact : 0;
+    tally.check_eq(model.flag_bits(), flags, name + " FLAGS");
+  }
+
+  // A store stopped by a watchpoint at element 42, with the watchpoint disabled while trapped
+  for (uint32_t vl : {41u, 45u}) {
+    const std::string name = "VST at 42, VL " + std::to_string(vl);
+    Model model;
+    for (uint32_t i = 0; i < 64; ++i) {
+      model.set_vreg(5, static_cast<int>(i), 0x500 + i);
+      model.set_tcm(0x1c00 + i, kSeed | i);
+    }
+    model.set_watchpoint(0, Watchpoint{0x7000 + 4 * 42, 0xfffffffc, true, false, true});
+    for (const Command& command : {setvl(64), seta(1, 0x7000), vst(5, 1), ret(0x5eed0042)}) {
+      model.push(command);
+    }
+    Committed state;
+    while (model.commit(state)) {
+    }
+    tally.check_eq(model.trap_record().cause, kCauseWatchpoint, name + " cause");
+    tally.check_eq(model.trap_record().element, 42, name + " element");
+    model.set_mode(vl);
+    model.set_watchpoint(0, Watchpoint{});
+    model.resume();
+    tally.check(model.commit(state) && model.commit(state), name + " store and RET commit");
+    for (uint32_t i = 0; i < 64; ++i) {
+      const uint32_t expected = i < 42 || i < vl ? 0x500 + i : kSeed | i;
+      tally.check_eq(model.tcm(0x1c00 + i), expected, name + " word " + std::to_string(i));
+    }
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1242,6 +1363,7 @@ int main(int argc, char** argv) {
   test_directed();
   test_random();
   test_traps();
+  test_resume_lowered_vl();
   test_fir(folder);
   test_binary32(folder, tally.checks, tally.failures);
   tally.failures += test_permute();
