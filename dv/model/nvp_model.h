@@ -146,7 +146,7 @@ class Model {
   uint32_t error_bits() const;  // ERROR register
   uint32_t flag_bits() const;   // FLAGS register
   uint32_t mode() const;        // MODE register
-  void set_mode(uint32_t mode); // APB write while idle
+  void set_mode(uint32_t mode); // APB write while idle, trapped or halted
 
   // Additions to the first API
   Areg areg(int index) const;

@@ -609,9 +609,12 @@ void TopBench::track_window() {
   WindowEntry entry;
   entry.tag = tag;
   entry.cleared = kAllGroups & ~((1u << std::min<uint32_t>(groups, 8)) - 1);
-  // A resumed instruction starts at the group of its resume element
+  // A resumed instruction starts at the group of its resume element. With MODE.VL lowered to
+  // that element or below while stopped it has no element left to run and counts as cleared.
   if (top.dispatch_resumed_o) {
-    entry.cleared |= (1u << std::min<uint32_t>(top.dispatch_resume_elem_o / 8, 8)) - 1;
+    const uint32_t resume = top.dispatch_resume_elem_o;
+    entry.cleared |= (1u << std::min<uint32_t>(resume / 8, 8)) - 1;
+    if (resume >= (top.mode_o & 0x7F)) entry.cleared = kAllGroups;
   }
   entry.cleared &= kAllGroups;
   if (entry.cleared != kAllGroups) window_.push_back(entry);
@@ -1036,7 +1039,9 @@ bool TopBench::finish() {
   check_images();
   check_committed_registers();
   check_irq_status();
-  if (!aborted_ && !expect_trap_end_) check_against_reference();
+  // A MODE written while stopped changes what the rest of the program does, so the run without
+  // traps is no reference for it
+  if (!aborted_ && !expect_trap_end_ && plan_.mode_at_trap == 0) check_against_reference();
   expect_equal("traps taken, as the model counts them", model_->traps(),
                stats_.total() - traps_at_load_);
   apb_write(NVP_REG_IRQ_EN, 0);

@@ -55,6 +55,8 @@ struct HostPlan {
   int abort_at_trap = -1;            // trap number at which the handler aborts instead
   uint64_t abort_at_cycle = 0;       // cycle after load() of an ABORT while running, 0 for none
   int reset_after_resume = 0;        // cycles from the first RESUME write to a reset, 0 for none
+  uint32_t mode_at_trap = 0;         // MODE the handler writes at every trap, 0 for none
+  bool unwatch_at_trap = false;      // the handler disables every watchpoint at every trap
   bool schedule_stops = true;        // the request schedule stands still while stopped
 };
 

@@ -412,6 +412,16 @@ bool TopBench::handle_trap() {
 
   remove_cause(cause, element);
   rearm();
+  if (plan_.mode_at_trap != 0) {
+    apb_write(NVP_REG_MODE, plan_.mode_at_trap);
+    model_->set_mode(plan_.mode_at_trap);
+    expect_equal("MODE written while stopped", plan_.mode_at_trap, apb_read(NVP_REG_MODE));
+  }
+  if (plan_.unwatch_at_trap) {
+    for (int index = 0; index < nvp::kWatchpoints; index++) {
+      write_watchpoint(index, nvp::Watchpoint{});
+    }
+  }
 
   apb_write(NVP_REG_IRQ_STATUS, NVP_IRQ_TRAP | NVP_IRQ_HALT);
   tick();
