@@ -644,7 +644,9 @@ it on resume. With a chance set per case the handler then arms a new region or
 watchpoint elsewhere, writes MODE and CTRL.HALT while trapped and clears a
 random subset of FLAGS (checking the value left), or leaves ``irq_req_i`` high
 through the resume, which must trap again at once. The clears keep the FLAGS
-reads of ``trap_mixed_1`` and ``_2`` from settling at every flag set.
+reads of ``trap_mixed_1`` and ``_2`` from settling at every flag set. A host
+plan can also have the handler write a given MODE and disable every watchpoint
+at each trap (``mode_at_trap`` and ``unwatch_at_trap``).
 
 Requests come at seeded cycles. An interrupt is held until a trap with cause 4
 is taken, and a request that a fault trap overtook is raised again after the
@@ -672,7 +674,8 @@ dispatch order. Loads, stores, binary32 instructions whose mode has TRAP_OVF
 or TRAP_INV set, and VMVS (held at the horizon until nvp_perm has read its
 element, as the specification says under permute instructions) are uncleared
 until every group below the group count has cleared. A resumed instruction
-counts its groups below the resume element's group as cleared, and a squash
+counts its groups below the resume element's group as cleared, and all of its
+groups when the committed MODE.VL is at or below the resume element. A squash
 empties the window, since everything older than the trap point has committed
 by then. A fault is detected in the first cycle in which its report has
 arrived, it is the first fault of the oldest instruction left in the window,
@@ -704,7 +707,8 @@ address registers, MODE, FLAGS and commit count must equal those of a second
 model that ran the same program without any trap, and the design's TCM,
 registers and committed state must equal the trapped model's. A flag that the
 handler cleared may be missing from the trapped model's FLAGS, and no flag may
-be extra.
+be extra. ``resume_vl_lowered`` skips the run without traps, because the MODE
+its handler writes changes what the rest of the program does.
 
 Accumulators
 ~~~~~~~~~~~~
@@ -824,6 +828,25 @@ trap_reset              Reset one to twelve cycles after an interrupt request
                         as the APB read (see "Reset"), the reset values of the
                         trap record, and the program again to the end with the
                         accumulators written and read out
+trap_fill_inner_end     A watchpoint on a VLD at VL 8 that is the last entry of
+                        an inner body of count 3 and an outer body of count 2,
+                        at full command rate and with command gaps. Each of the
+                        six passes traps, and FILL must read 0x103 at the first
+                        trap and 0x004 at the later ones, because the load has
+                        committed once by then
+abort_open_body         ABORT 40 cycles after a LOOP of six entries of which
+                        one has arrived, then a LOOP of count 1 over six RETs,
+                        and in a second run a LOOP of count 3 over a RET, four
+                        ADDAs and a GETA. ERROR and IRQ_STATUS.ERROR must stay
+                        clear and the body must run its count
+resume_vl_lowered       The handler writes MODE with a new VL while trapped: a
+                        VFMUL overflow at element 42 with VL 41, 42 and 45 and
+                        at element 21 with VL 17, and a store watchpoint at
+                        element 42 with VL 45 and 41, disabled before the
+                        resume. The trapping instruction must run elements e to
+                        VL-1 of the new VL and none when e is at or above it,
+                        and the RET and the vector instructions after it must
+                        run to idle
 ======================= ========================================================
 
 Each case prints its trap points by cause into ``build/top/results.txt``, and

@@ -26,6 +26,7 @@ TOP_TESTS := fir biquad \
   trap_chained_reduction trap_chained_reduction_watch trap_chained_reduction_random \
   trap_chained_reduction_binary32 trap_chained_reduction_loops trap_chained_reduction_vmvs \
   trap_vmvs_interrupt trap_abort trap_abort_queues trap_reset \
+  trap_fill_inner_end abort_open_body resume_vl_lowered \
   axi_random_1 axi_random_2 axi_random_3 axi_rates axi_attributes axi_errors axi_reset axi_incr_carry \
   fir_axi biquad_axi biquad_eq biquad_eq_axi permute_zip_odd fir_double_buffer biquad_double_buffer \
   axi_core_words_1 axi_core_words_2 axi_core_words_3 axi_core_words_4 axi_core_words_5 \
@@ -49,6 +50,7 @@ MODEL_UNITS_SRC := dv/model/nvp_model_fp.cpp dv/model/nvp_model_rot.cpp dv/model
   dv/programs/programs_spectral.cpp dv/programs/random_vector.cpp
 
 TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/top/top_host.cpp dv/top/top_traps.cpp dv/top/top_reset.cpp \
+  dv/top/top_trap_corners.cpp \
   dv/top/top_axi.cpp dv/top/top_axi_cases.cpp dv/top/top_axi_words.cpp dv/top/top_axi_order.cpp \
   dv/top/top_core_words.cpp \
   dv/top/top_flags.cpp \
