@@ -567,8 +567,8 @@ bool Model::Impl::step(Committed& out) {
   size_t next = pc + 1;
   if (in_body) {
     if (filling && static_cast<uint32_t>(position) + 1 > fill) fill = position + 1;
-    // The first pass is over at the outermost body's last entry, even when an
-    // inner level ends there too and branches back
+    // The fill ends at the first commit of the outermost body's last entry, even when an inner
+    // level that ends on the same entry branches back and level 0 does not step yet
     if (loop[0].last == static_cast<uint32_t>(position)) filling = false;
     for (int level = kLevels - 1; level >= 0; --level) {
       if (!loop[level].active) continue;
