@@ -29,9 +29,11 @@ the handshake cycle ``dispatched_o`` carries the tag, the group count and
 ``may_trap``, which is set for loads and stores and for binary32 instructions
 whose mode has ``trap_ovf`` or ``trap_inv`` set.
 
-An instruction with no groups (every control instruction) is done at dispatch
-and never reaches a unit. Others go to the unit port of ``uop.unit`` (MAC, FMA,
-ROT, PERM, LSU) and are done when ``done_i`` reports their tag. Entries are
+An instruction with no group to issue is done at dispatch and never reaches a
+unit. That is every control instruction, and a resumed instruction whose
+resume element is at or above VL (see "Trap taking and resume", section
+"Resume"). Others go to the unit port of ``uop.unit`` (MAC, FMA, ROT, PERM,
+LSU) and are done when ``done_i`` reports their tag. Entries are
 released from the oldest end once they have both committed and reported done.
 Every entry that qualifies at the end of a cycle is released at that edge, so
 the window holds exactly the instructions from the oldest one that is not yet

@@ -173,6 +173,17 @@ the group base by stepping from X once per skipped group in the address stage,
 which costs one cycle per group and works for circular buffers too. It also
 drops a watchpoint hit at the resume element when ``suppress_watch`` is set.
 
+MODE.VL may have been lowered while stopped so that the element is at or above
+the new VL. The instruction then runs no element, and nvp_loop dispatches it
+with floor(VL/8) groups, which is never above the element's group. nvp_issue
+marks it done at dispatch, nvp_trap_commit enters it fully cleared, and no
+unit sees it. Its post-modify and loop effects still take effect at commit.
+Take a VST resumed at element 42 after MODE was written with VL 41. With
+ceil(41/8) = 6 groups, group 5 would issue with lanes 0 and 1 cut by the
+resume mask and lanes 1 to 7 by the last-group mask, so it would carry no
+lane. With 5 groups nothing issues. nvp_loop registers the compare of the
+element with VL, so the dispatch path gains only a select on the group count.
+
 We remember the resumed instruction's tag from its dispatch until it commits.
 If the unit traps again at that instruction, the record keeps the saved operand,
 and keeps the taken flags when the element is the same.

@@ -295,6 +295,7 @@ module nvp_loop
 
   // Resume context, for the first instruction dispatched after a resume
   logic ctx_pending_q;
+  logic past_vl_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,6 +304,18 @@ module nvp_loop
       ctx_pending_q <= 1'b1;
     end else if (disp_fire || squash_i.valid || abort_i) begin
       ctx_pending_q <= 1'b0;
+    end
+  end
+
+  // Resume element at or past VL
+  // We register the compare to keep it off the dispatch path. It then trails
+  // run_mode by a cycle after a restore or a MODE write, and both leave the
+  // stage empty in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_vl_q <= 1'b0;
+    end else begin
+      past_vl_q <= resume_ctx_i.resumed && (NVP_VL_W'(resume_ctx_i.elem) >= run_mode.vl);
     end
   end
 
@@ -325,6 +338,13 @@ module nvp_loop
     disp_o.groups = '0;
     if (stage_q.uop.vector) begin
       disp_o.groups = (NVP_GROUP_W + 1)'((run_mode.vl + NVP_VL_W'(NVP_LANES - 1)) >> NVP_LANE_W);
+    end
+    // With MODE.VL lowered below the resume element, the element's group may
+    // still be below ceil(VL/8) and would issue with no lane. We end the
+    // groups at floor(VL/8) instead, which is never above the element's
+    // group, so issue, clearance and the units see no group at all.
+    if (stage_q.uop.vector && ctx_pending_q && past_vl_q) begin
+      disp_o.groups = (NVP_GROUP_W + 1)'(run_mode.vl >> NVP_LANE_W);
     end
     disp_o.last_mask = '1;
     if (run_mode.vl[NVP_LANE_W-1:0] != '0) begin
@@ -378,6 +398,23 @@ module nvp_loop
   end
 
   `NVP_ASSERT(DispatchHeld, !stalled_q || (stage_valid_q && (disp_o == stalled_disp_q)))
+
+  // A vector dispatch has a group to issue exactly when it has an element
+  // below VL, and the registered compare agrees with run_mode when it counts
+  logic [NVP_ELEM_W-1:0] first_elem;
+  logic [NVP_GROUP_W:0] first_group;
+  logic has_work;
+  logic has_lane;
+  logic past_vl;
+
+  assign first_elem = disp_o.resume.resumed ? disp_o.resume.elem : '0;
+  assign first_group = (NVP_GROUP_W + 1)'(first_elem >> NVP_LANE_W);
+  assign has_work = disp_o.groups > first_group;
+  assign has_lane = NVP_VL_W'(first_elem) < disp_o.mode.vl;
+  assign past_vl = resume_ctx_i.resumed && (NVP_VL_W'(resume_ctx_i.elem) >= run_mode.vl);
+
+  `NVP_ASSERT(WorkHasLane, !(disp_valid_o && stage_q.uop.vector) || (has_work == has_lane))
+  `NVP_ASSERT(PastVlCurrent, !(disp_valid_o && ctx_pending_q) || (past_vl_q == past_vl))
 `endif
 
 endmodule
