@@ -25,7 +25,9 @@ unit-loop           Nested loops with coinciding ends, counts 0, 1 and 65,535,
                     a 64-entry body, loops back to back and the same kernel
                     twice, circular post-modify at both ends, squash during fill
                     and replay, no bubble from the LOOP on, the branch back
-                    out of the fill pass included
+                    out of the fill pass included, resumes with the first
+                    dispatch's groups and lanes checked against elements e
+                    to VL-1, after MODE.VL was lowered below e as well
 unit-issue          The three scoreboard rules, group order, horizon and
                     commit, SYNC, window occupancy, full rate without stalls
 unit-vrf            Every operand against a register file model, age order of

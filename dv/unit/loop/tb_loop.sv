@@ -14,7 +14,8 @@ module tb_loop;
     longint unsigned cycle;
   } flight_t;
 
-  // Traffic knobs of one test, in percent per cycle (squash in tenths of a percent)
+  // Traffic knobs of one test, in percent per cycle (squash in tenths of a
+  // percent, resume in percent of the squashes)
   typedef struct {
     int unsigned ready;
     int unsigned commit;
@@ -22,6 +23,7 @@ module tb_loop;
     int unsigned host_read;
     int unsigned slot_block;
     int unsigned squash;
+    int unsigned resume;
   } knobs_t;
 
   logic clk_i = 1'b0;
@@ -42,6 +44,8 @@ module tb_loop;
   logic                                  disp_ready_i;
   nvp_commit_t                           commit_i;
   logic                                  squash_i;
+  logic                                  resume_i;
+  nvp_resume_t                           resume_ctx_i;
   logic                                  mode_wr_valid_i;
   nvp_mode_t                             mode_wr_i;
   nvp_mode_t                             mode_o;
@@ -78,8 +82,8 @@ module tb_loop;
     .commit_i           (commit_i),
     .squash_i           (squash),
     .freeze_i           (1'b0),
-    .resume_i           (1'b0),
-    .resume_ctx_i       ('0),
+    .resume_i           (resume_i),
+    .resume_ctx_i       (resume_ctx_i),
     .resume_scalar_valid_i(1'b0),
     .resume_scalar_i    ('0),
     .abort_i            (1'b0),
@@ -119,6 +123,9 @@ module tb_loop;
   longint unsigned disp_cycle[int unsigned];
   logic mode_write_pending;
   nvp_mode_t mode_write_value;
+  logic resume_request;
+  nvp_resume_t resume_request_ctx;
+  logic resume_next;
 
   // Coverage of the squash cases
   int unsigned squash_fill;
@@ -127,6 +134,8 @@ module tb_loop;
   int unsigned squash_with_commit;
   int unsigned result_waits;
   int unsigned holds;
+  int unsigned resumes_in_vl;
+  int unsigned resumes_past_vl;
 
   // Program under construction
   nvp_uop_t prog[$];
@@ -377,6 +386,24 @@ module tb_loop;
     end
   endfunction
 
+  // Resume context of a random resume. Half of the elements lie within three
+  // of the committed VL, so that many land in VL's last group.
+  function automatic nvp_resume_t random_context();
+    nvp_resume_t ctx;
+    int elem;
+    elem = int'($urandom_range(NVP_ELEMS - 1));
+    if (chance(50)) begin
+      elem = int'(committed.mode.vl) + int'($urandom_range(6)) - 3;
+      if (elem < 0) elem = 0;
+      if (elem > NVP_ELEMS - 1) elem = NVP_ELEMS - 1;
+    end
+    ctx.resumed = 1'b1;
+    ctx.elem = NVP_ELEM_W'(elem);
+    ctx.suppress_fp = 1'($urandom);
+    ctx.suppress_watch = 1'($urandom);
+    return ctx;
+  endfunction
+
   // Clock-by-clock drivers and checks
   task automatic reset_dut();
     rst_ni = 1'b0;
@@ -386,6 +413,8 @@ module tb_loop;
     disp_ready_i = 1'b0;
     commit_i = '0;
     squash_i = 1'b0;
+    resume_i = 1'b0;
+    resume_ctx_i = '0;
     result_slot_free_i = 1'b1;
     mode_wr_valid_i = 1'b0;
     mode_wr_i = NVP_MODE_RESET;
@@ -414,6 +443,41 @@ module tb_loop;
     end
   endfunction
 
+  // The resumed instruction must run elements e to VL-1, none when e is at or
+  // above VL, and every group it leaves to issue must carry a lane. Groups run
+  // from e's group to groups-1, with the lanes below e masked in the first one
+  // and last_mask applied to the last one.
+  function automatic void check_elements(logic [NVP_VL_W-1:0] vl);
+    int unsigned first;
+    int unsigned start;
+    logic [NVP_LANES-1:0] lanes;
+    logic [NVP_ELEMS-1:0] covered;
+    logic [NVP_ELEMS-1:0] expected;
+
+    first = resume_ctx_i.elem;
+    start = first / NVP_LANES;
+    covered = '0;
+    for (int unsigned g = start; g < int'(disp_o.groups); g++) begin
+      lanes = (g + 1 == int'(disp_o.groups)) ? disp_o.last_mask : '1;
+      if (g == start) lanes &= NVP_LANES'({NVP_LANES{1'b1}} << (first % NVP_LANES));
+      if (lanes == '0) begin
+        fail($sformatf("dispatch %0d: resumed at element %0d with VL %0d, group %0d has no lane",
+                       disp_index, first, vl, g));
+      end
+      covered |= NVP_ELEMS'(lanes) << (g * NVP_LANES);
+    end
+
+    expected = '0;
+    for (int unsigned i = first; i < int'(vl); i++) expected[i] = 1'b1;
+    if (covered !== expected) begin
+      fail($sformatf("dispatch %0d: resumed at element %0d with VL %0d, elements %h, expected %h",
+                     disp_index, first, vl, covered, expected));
+    end
+
+    if (first >= int'(vl) && start < (int'(vl) + NVP_LANES - 1) / NVP_LANES) resumes_past_vl++;
+    if (first < int'(vl)) resumes_in_vl++;
+  endfunction
+
   function automatic void check_dispatch(expect_t e);
     if (disp_o.uop !== e.disp.uop) begin
       fail(
@@ -437,7 +501,14 @@ module tb_loop;
            e.disp.length
            ));
     end
-    if ((disp_o.groups !== e.disp.groups) || (disp_o.last_mask !== e.disp.last_mask)) begin
+    if (disp_o.resume !== (resume_next ? resume_ctx_i : nvp_resume_t'('0))) begin
+      fail($sformatf("dispatch %0d: resume context %h, expected %h", disp_index, disp_o.resume,
+                     resume_next ? resume_ctx_i : nvp_resume_t'('0)));
+    end
+    // A resumed vector instruction is checked by the elements it covers instead
+    if (resume_next && e.disp.uop.vector) begin
+      check_elements(e.disp.mode.vl);
+    end else if ((disp_o.groups !== e.disp.groups) || (disp_o.last_mask !== e.disp.last_mask)) begin
       fail($sformatf(
            "dispatch %0d: groups %0d mask %b, expected %0d %b",
            disp_index,
@@ -482,6 +553,14 @@ module tb_loop;
       commit_i.tag = tag_count;
       squash_i = (knobs.squash != 0) && ($urandom_range(999) < knobs.squash) &&
                  ((in_flight.size() > 0) || (fetch_ptr < pushed));
+      resume_i = resume_request || (squash_i && (knobs.resume != 0) && chance(knobs.resume));
+      // The trap record cannot change while a context is pending, so a
+      // second resume before the dispatch keeps it
+      if (resume_i) begin
+        squash_i = 1'b0;
+        if (!resume_next) resume_ctx_i = resume_request ? resume_request_ctx : random_context();
+        resume_request = 1'b0;
+      end
       mode_wr_valid_i = mode_write_pending;
       mode_wr_i = mode_write_value;
       #1;
@@ -490,7 +569,7 @@ module tb_loop;
       check_committed();
 
       if (busy_o !== 1'b1 && in_flight.size() > 0) fail("busy_o low with instructions in flight");
-      if (squash_i && disp_valid_o) fail("dispatch offered during a squash");
+      if ((squash_i || resume_i) && disp_valid_o) fail("dispatch offered during a squash");
       if (result_wait_o && disp_valid_o) fail("result_wait_o while dispatch is offered");
       if (result_wait_o) result_waits++;
       if (dut.hold) holds++;
@@ -509,6 +588,7 @@ module tb_loop;
             slots_pending++;
           end
           disp_index++;
+          resume_next = 1'b0;
         end
       end else if (result_alloc_o) begin
         fail("result_alloc_o without a dispatch");
@@ -516,7 +596,7 @@ module tb_loop;
 
       // Fetch from the command FIFO
       if (fetch_valid_i && fetch_ready_o) begin
-        if (squash_i) fail("fetch taken during a squash");
+        if (squash_i || resume_i) fail("fetch taken during a squash");
         fetch_ptr++;
       end
 
@@ -558,12 +638,16 @@ module tb_loop;
         mode_write_pending = 1'b0;
       end
 
-      // Squash
+      // Squash or resume, both restart from the committed state
       if (squash_i) begin
         if (filling_o) squash_fill++;
         if (filling_o && loop_o[1].active) squash_inner_fill++;
         if (loop_o[0].active && !filling_o) squash_replay++;
         if (commit_now) squash_with_commit++;
+        resume_next = 1'b0;
+      end
+      if (resume_i) resume_next = 1'b1;
+      if (squash_i || resume_i) begin
         in_flight.delete();
         disp_index = commit_index;
         fetch_ptr = commit_ptr;
@@ -630,6 +714,22 @@ module tb_loop;
     model.state.mode = value;
   endtask
 
+  // MODE.VL written while trapped, then a resume at element elem of a store
+  // with post-modify and a RET behind it
+  task automatic resume_store(int unsigned vl, int unsigned elem);
+    nvp_mode_t mode;
+    mode = model.state.mode;
+    mode.vl = NVP_VL_W'(vl);
+    write_mode(mode);
+    resume_request_ctx = '{resumed: 1'b1, elem: NVP_ELEM_W'(elem), suppress_fp: 1'b0,
+                           suppress_watch: 1'b1};
+    resume_request = 1'b1;
+    while (resume_request) @(posedge clk_i);
+    op_mem(1'b1, 2, 1'b1, 32'h100, 1'b0);
+    op_ret(32'(elem));
+    run($sformatf("resume at element %0d with VL %0d", elem, vl), Fast);
+  endtask
+
   // No cycle lost between dispatches first to last
   function automatic void check_no_bubble(string name, int unsigned first, int unsigned last);
     for (int unsigned i = first + 1; i <= last; i++) begin
@@ -650,7 +750,8 @@ module tb_loop;
     host_push: 100,
     host_read: 100,
     slot_block: 0,
-    squash: 0
+    squash: 0,
+    resume: 0
   };
   localparam knobs_t Busy = '{
     ready: 70,
@@ -658,7 +759,8 @@ module tb_loop;
     host_push: 60,
     host_read: 50,
     slot_block: 10,
-    squash: 0
+    squash: 0,
+    resume: 0
   };
   localparam knobs_t Squash = '{
     ready: 75,
@@ -666,7 +768,17 @@ module tb_loop;
     host_push: 70,
     host_read: 60,
     slot_block: 5,
-    squash: 15
+    squash: 15,
+    resume: 0
+  };
+  localparam knobs_t Resume = '{
+    ready: 75,
+    commit: 35,
+    host_push: 70,
+    host_read: 60,
+    slot_block: 5,
+    squash: 15,
+    resume: 50
   };
 
   // Bench state after a reset, as the command FIFO and result FIFO are emptied too
@@ -688,12 +800,15 @@ module tb_loop;
     slots_pending = 0;
     mode_write_pending = 1'b0;
     mode_write_value = NVP_MODE_RESET;
+    resume_request = 1'b0;
+    resume_next = 1'b0;
     knobs = Fast;
     foreach (shadow[i]) shadow[i] = '{addr: 0, base: 0, length: 0};
     fetch_valid_i = 1'b0;
     disp_ready_i = 1'b0;
     commit_i = '0;
     squash_i = 1'b0;
+    resume_i = 1'b0;
     mode_wr_valid_i = 1'b0;
   endfunction
 
@@ -841,7 +956,8 @@ module tb_loop;
       op_adda(3, 32'h4, 1'b0);
     end
     run("loop after a one-entry loop",
-        '{ready: 40, commit: 30, host_push: 100, host_read: 100, slot_block: 0, squash: 40});
+        '{ready: 40, commit: 30, host_push: 100, host_read: 100, slot_block: 0, squash: 40,
+          resume: 0});
 
     // Random programs with backpressure
     for (int t = 0; t < 6; t++) begin
@@ -867,6 +983,22 @@ module tb_loop;
     end
     run("squash in nested loops", Squash);
 
+    // Resume after MODE.VL was lowered: at or past VL in VL's last group, on
+    // a group boundary, in a later group, and just below VL
+    resume_store(41, 42);
+    resume_store(17, 21);
+    resume_store(3, 5);
+    resume_store(16, 16);
+    resume_store(17, 42);
+    resume_store(41, 40);
+    resume_store(64, 42);
+
+    // Squash and resume at random
+    for (int t = 0; t < 6; t++) begin
+      random_program(50);
+      run($sformatf("resume %0d", t), Resume);
+    end
+
     // Slow result reader
     knobs = Busy;
     for (int k = 0; k < 3; k++) begin
@@ -875,7 +1007,8 @@ module tb_loop;
       op_geta(1, 1'b1, 32'h4, 1'b1);
     end
     run("result slots",
-        '{ready: 90, commit: 60, host_push: 80, host_read: 5, slot_block: 0, squash: 0});
+        '{ready: 90, commit: 60, host_push: 80, host_read: 5, slot_block: 0, squash: 0,
+          resume: 0});
 
     // Longest count with a short inner body
     op_setab(7, 32'h800, 32'h40);
@@ -915,9 +1048,13 @@ module tb_loop;
     if (squash_with_commit == 0) fail("no squash together with a commit");
     if (result_waits == 0) fail("dispatch never waited for a result slot");
     if (holds == 0) fail("no outermost LOOP was held");
+    if (resumes_past_vl == 0) fail("no resume at or past VL inside VL's last group");
+    if (resumes_in_vl == 0) fail("no resume below VL");
     $display("squashes: %0d in fill, %0d in inner loop of fill, %0d in replay, %0d with commit",
              squash_fill, squash_inner_fill, squash_replay, squash_with_commit);
     $display("result waits %0d, LOOP holds %0d", result_waits, holds);
+    $display("resumed vector dispatches: %0d below VL, %0d past VL in its last group",
+             resumes_in_vl, resumes_past_vl);
 
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED");
