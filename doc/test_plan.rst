@@ -29,7 +29,10 @@ unit-loop           Nested loops with coinciding ends, counts 0, 1 and 65,535,
                     out of the fill pass included. An inner loop that ends on
                     the last outermost entry runs with a squash after each of
                     its commits in turn, so FILL and FILLING are compared
-                    where the fill pass ends on an inner branch back
+                    where the fill pass ends on an inner branch back. Resumes
+                    are checked by the first dispatch's groups and lanes
+                    against elements e to VL-1, after MODE.VL was lowered
+                    below e as well
 unit-issue          The three scoreboard rules, group order, horizon and
                     commit, SYNC, window occupancy, full rate without stalls
 unit-vrf            Every operand against a register file model, age order of
