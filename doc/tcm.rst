@@ -335,9 +335,8 @@ At an edge near the assertion a macro thus sees the access that was in
 flight, or the same pins with A_MEN low. A flop without reset may load a
 wrong value at such an edge from logic whose flops are clearing, but the
 macro samples that value at the next edge, by which A_MEN is low. We rely
-on two facts. First,
-A_MEN low makes the macro ignore every other pin (the operation table of the
-datasheet, with A_BIST_EN tied low). A_WEN and A_REN only choose the
+on two facts. First, A_MEN low makes the macro ignore every other pin (the
+operation table of the datasheet, with A_BIST_EN tied low). A_WEN and A_REN only choose the
 operation while A_MEN is high, and the macro's timing checks treat them like
 the address, so they are held as well. Second, the skew of the reset tree is
 far below the 15.625 ns period, so every enable is low at the second edge

@@ -63,7 +63,8 @@ Documents:
 make lint      # Verilator -Wall and slang on the simulation and the shipped build
 make elab      # Yosys: no latch, loop or bad driver, port paths as specified, reset on flop clears only,
                # no input of nvp_vrf or nvp_tcm reaching a macro pin (or nvp_vrf's wrdone_o),
-               # every nvp_tcm macro pin a flop or one multiplexer between flops
+               # every nvp_tcm macro pin a flop or one multiplexer between flops,
+               # no flop with an asynchronous clear behind a TCM macro pin but A_MEN
 make test      # unit and top-level tests; closes with "N passed, N failed"
 make coverage  # line, branch and cover-point coverage of what make test ran
 make mutants   # the mutant table (dv/mutants/mutants.tsv) against the unit tests
@@ -84,16 +85,16 @@ make gate-count-verilator # nvp_count's netlist in lockstep with its RTL in Veri
 `bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
 `build/venv`) and runs lint, elab, mutants, formal, test and coverage, printing
 the time of each. On eight cores, with no layout beside it but the
-whole-design `make synth`, the run on a clean clone of commit 81bbffd took
-about 37 minutes: lint 63 s, elab 71 s, mutants 491 s, formal 183 s (eight
-tasks and the harness run at two and at 16 window slots), test 1,378 s and
-coverage 1 s. The EDA tools (Verilator 5.052,
+whole-design `make synth`, the run on a clean clone of commit 15164bc took
+about 46 minutes: lint 68 s, elab 89 s, mutants 639 s, formal 208 s (eight
+tasks and the harness run at two and at 16 window slots), test 1,580 s and
+coverage 3 s. The EDA tools (Verilator 5.052,
 slang, Yosys with read_slang, eqy, SymbiYosys) are taken from the machine. `make coverage` reads
 the coverage files that `make test` leaves, so it runs after it. `make synth`,
 `make pnr` and the gate-level targets need the OpenROAD flow in `$FLOW_HOME`
 and the PDK in `$PDK_ROOT`, and the gate-level targets the netlist that `make
-synth` writes. The whole-design `make synth` took 30 minutes on commit
-81bbffd, beside a CI run. A unit alone takes seconds to minutes.
+synth` writes. The whole-design `make synth` took about 40 minutes on commit
+15164bc, beside a CI run. A unit alone takes seconds to minutes.
 
 Layout runs unit by unit, because the design (about 920,000 cells) is far
 past the 40,000 cells up to which one layout run is practical here. nvp_count,
@@ -113,13 +114,16 @@ passes on one tree, so it is not declared.
 The table gives each unit's latest layout as it ended. The rows marked "this
 tree" ran on commit 5c744a9 (nvp_mac), d98ee34 (nvp_cordic, nvp_issue),
 0cb897e (nvp_perm, nvp_cmdq), cb94bf2 (nvp_fma, nvp_loop), 1c67292 (nvp_vrf),
-768d436 (nvp_tcm, this tree's RTL of the unit, whose later commits changed a
-comment only) or 61d4f18 (nvp_lsu), two at a time at four threads each, with
-nothing larger than one unit's tests beside them. For each of these units the
-RTL, `syn/nvp.sdc` and its settings in `syn/config.mk` are those of this tree,
-except nvp_perm, whose RTL changed after its row (the row says so), and
-nvp_tcm, whose row after the first attempt ran with the floorplan of this
-tree. `syn/bank_macros.tcl` places the banks of nvp_vrf as before when
+768d436 (nvp_tcm) or 22d721f (nvp_lsu), two at a time at four threads each,
+with nothing larger than one unit's tests beside them, except nvp_lsu, which
+ran alone at eight threads. For each of these units the RTL, `syn/nvp.sdc`
+and its settings in `syn/config.mk` are those of this tree, except where the
+row says that the RTL changed after it: nvp_perm (the squash drain), nvp_cmdq
+(decode closes its open loop bodies at an ABORT), nvp_loop (FILLING clears at
+the last outermost entry when an inner level branches back, and a resume at or
+past a lowered VL dispatches no group) and nvp_tcm (only A_MEN of a TCM macro
+takes the reset). nvp_tcm's row after the first attempt ran with the
+floorplan of this tree. `syn/bank_macros.tcl` places the banks of nvp_vrf as before when
 `NVP_BANK_CHANNEL_ROWS` is not set. A finished run is read by `syn/pnr_report.py` at the end
 of its log, which since commit c8317ba takes the slacks from the final netlist
 linked flat with its SPEF (`syn/pnr_timing.tcl`). The nvp_mac row was read on
@@ -140,13 +144,13 @@ setup slack there) was stopped in the first iteration of detailed routing with
 | nvp_mac, two lanes | 47,984 | 606,499 um2 | 48% | +4.516 / +7.005 ns | +0.379 / +0.100 ns | 0 | 0 | this tree, finished, passed, slacks read on the hierarchical database | `make pnr UNIT=nvp_mac NVP_PARAMS="Lanes 2"` |
 | nvp_perm, two lanes | 19,773 | 247,283 um2 | 48% | +3.156 / +6.110 ns | +0.374 / +0.150 ns | 0 | 0 | commit 0cb897e, RTL before the four-cycle squash drain of this tree, finished, passed | `make pnr UNIT=nvp_perm NVP_PARAMS="Lanes 2"` |
 | nvp_vrf, two lanes | 51,534 | 1,105,145 um2 | 50% | +1.782 / +5.229 ns | +0.062 / -0.302 ns | 0 | 0 | this tree (commit 1c67292), with the bank registers, finished, failed on hold at the fast corner. The hold repair after routing (`syn/route_hold.tcl`) found -0.117 ns on the hierarchical database, repaired it to +0.102 ns and routed again, but the flat timing of the final netlist finds -0.302 ns at `A_ADDR` of a bank macro (known issues). Route stage 96 minutes | `make pnr UNIT=nvp_vrf NVP_PARAMS="Lanes 2"` |
-| nvp_tcm, full size | 61,718 after global routing | | | +1.129 ns after global routing | | 67,031 after the second iteration | | this tree (commit 768d436), the two macros of each bank facing each other across a channel of 32 rows, stopped in the third iteration of detailed routing after 60 minutes of it, to free the machine for CI. The first attempt on this tree's bank registers, with the banks back to back, stopped in global routing, where three hold buffers at macro pins could not be placed (known issues) | `make pnr UNIT=nvp_tcm` |
+| nvp_tcm, full size | 61,718 after global routing | | | +1.129 ns after global routing | | 67,031 after the second iteration | | commit 768d436, RTL before the macro pins without reset, the two macros of each bank facing each other across a channel of 32 rows, stopped in the third iteration of detailed routing after 60 minutes of it, to free the machine for CI. The first attempt on this tree's bank registers, with the banks back to back, stopped in global routing, where three hold buffers at macro pins could not be placed (known issues) | `make pnr UNIT=nvp_tcm` |
 | nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | this tree, finished, passed on the second attempt, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic NVP_PARAMS="Lanes 2"` |
 | nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma NVP_PARAMS="Lanes 2"` |
 | nvp_issue, two lanes and eight registers | 41,789 before placement | | | +0.07 ns after global routing | | 28,851 after the first iteration | | this tree, global routing without overflow, stopped in the second iteration of detailed routing after 57 minutes of it, when the time set for layouts ran out | `make pnr UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"` |
-| nvp_cmdq, full size | 27,203 | 380,166 um2 | 53% | +0.178 / +4.575 ns | +0.419 / +0.103 ns | 0 | 0 | this tree (commit 0cb897e), finished, passed | `make pnr UNIT=nvp_cmdq` |
-| nvp_lsu, two lanes | 64,072 after global routing | | 51% | +0.003 ns after global routing | | 31,508 at 90% of the second iteration | | this tree (commit 61d4f18), global routing without overflow, setup repaired to 0 ns there, stopped in the second iteration of detailed routing after 16 minutes of it, to free the machine for CI | `make pnr UNIT=nvp_lsu NVP_PARAMS="Lanes 2"` |
-| nvp_loop, full size | 52,083 | 915,669 um2 | 51% | +1.291 / +5.391 ns | +0.007 / +0.040 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 86 minutes). On this tree the loop buffer's enables pass through the RAM wrapper's new read enable port, with the same gates as before | `make pnr UNIT=nvp_loop` |
+| nvp_cmdq, full size | 27,203 | 380,166 um2 | 53% | +0.178 / +4.575 ns | +0.419 / +0.103 ns | 0 | 0 | commit 0cb897e, RTL before the clear of the open loop bodies at an ABORT, finished, passed | `make pnr UNIT=nvp_cmdq` |
+| nvp_lsu, two lanes | 64,108 | 886,173 um2 | 51% | +0.813 / +4.996 ns | +0.360 / +0.055 ns | 0 | 0 | this tree (commit 22d721f), finished, passed, alone at eight threads (detailed routing 85 minutes, whole run 108 minutes). `syn/pnr_timing.tcl` reports 596 drivers without parasitics | `make pnr UNIT=nvp_lsu NVP_PARAMS="Lanes 2" JOBS=8` |
+| nvp_loop, full size | 52,083 | 915,669 um2 | 51% | +1.291 / +5.391 ns | +0.007 / +0.040 ns | 0 | 0 | commit cb94bf2, RTL before the FILLING and resume changes of this tree, finished, passed (detailed routing 86 minutes). Since then the loop buffer's enables pass through the RAM wrapper's new read enable port, with the same gates as before | `make pnr UNIT=nvp_loop` |
 
 ## Features that work
 
@@ -197,18 +201,19 @@ setup slack there) was stopped in the first iteration of detailed routing with
 
 The test totals, the MAC utilization, trap point and trap entry rows and the
 rows of `make mutants`, `make formal` and `make coverage` are read from the
-logs of one CI run, `bash .ci/run` on a clean clone of commit 81bbffd, which
-has this tree's RTL and testbench (lint 63 s, elab 71 s, mutants 491 s,
-formal 183 s, test 1,378 s, with `make synth` running beside it). Later
-commits changed the README only. The other rows of `make test` keep their
-figures from the CI run on commit 766383b, before the bank registers of
-nvp_vrf and nvp_tcm, nvp_perm's drain changes, nvp_trap's registered outputs
-and the checks added since. Their cases passed in the run on commit 81bbffd,
-and each fails when its target is missed, but their figures were not read
-again. The `make formal-induction` row ran outside CI on the RTL and harness
-of commit 1c67292, before nvp_trap's registered outputs.
-The `make synth` rows ran on commit 81bbffd and the `make gate-reset` row on
-earlier RTL. Rows from an earlier tree say so.
+logs of one CI run, `bash .ci/run` on a clean clone of commit 15164bc, which
+has this tree's RTL and testbench (lint 68 s, elab 89 s, mutants 639 s,
+formal 208 s, test 1,580 s, with `make synth` running beside it). Later
+commits changed the README only. The accuracy rows of the FIR, biquad,
+equalizer and FFT were read from the same run and are unchanged. The other
+rows of `make test` keep their figures from the CI run on commit 766383b,
+before the bank registers of nvp_vrf and nvp_tcm, nvp_perm's drain changes,
+nvp_trap's registered outputs and the checks added since. Their cases passed
+in the run on commit 15164bc, and each fails when its target is missed, but
+their figures were not read again. The `make formal-induction` row ran
+outside CI on the RTL and harness of commit 1c67292, before nvp_trap's
+registered outputs. The `make synth` and `make gate-reset` rows ran on commit
+15164bc. Rows from an earlier tree say so.
 
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
@@ -243,17 +248,17 @@ earlier RTL. Rows from an earlier tree say so.
 | AXI4 and core writes on words written by several of each, with AXI reads and core loads beside them | 11,338 AXI-read words (6,200 beside a store not yet seen to land, 2,522 bounded by an earlier read, 272 old and 257 new values beside an AXI write in flight), 1,536 loaded elements, 294 words with at least two core stores and two AXI beats (108 ending with AXI bytes over the last store), each within the outcomes the specification allows | no other outcome | `make test` (axi_core_words_4 to _6) |
 | AXI4 writes abandoned by reset | 12 resets with a write burst past its first beat; every byte outside the abandoned beats intact over AXI and in the RAM arrays; of 9,436 bytes under abandoned beats, 4,483 strobed bytes kept their old value, 2,621 held a taken beat's value, none another value, and the 2,332 strobe-low bytes were unchanged | as the specification states | `make test` (axi_reset_bytes) |
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,762 elements, no mismatch | bit-exact | `make test` (unit-fma) |
-| Unit, top-level, model and accuracy tests | 152 passed, 0 failed, no known failures | all pass | `make test` |
+| Unit, top-level, model and accuracy tests | 155 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Bounded formal checks of the harness (issue, register file and trap at two lanes, four registers, two groups and a window of two slots) | tag order proved for every depth by abc pdr; read order and writes at depth 11, squash and abort at 12, element and group order at 16, the invariants that tie units and collectors to the records at 10; covers reached at a depth of 12: a full window, a squash and a bank shared by two units at step 4, a dispatch after a resume at step 7, a chain at step 9, a tag wrap at step 10; the same properties and `RequestWritten` in 200,000 random cycles in Verilator at the window of two slots (30,903 dispatches, 2,414 squashes) and, simulated but not proved, at the shipped window of 16 (60,594 dispatches, 2,265 squashes, 2,135 resumes and 105 restarts after an abort, every cover hit) | every task proved to its depth, every cover reached | `make formal`, and `make formal-sim` for the window of 16 |
 | Induction of the read and write properties at two lanes, four registers, two groups and a window of four, one task per property | 145 of 145 tasks proved for every depth (48 with traps tied off, 49 with interrupts, HALT, unit faults, squashes and resumes free, 48 with ABORT as well), among them `ReadAfterWrite`, `WriteInOrder`, `RequestWritten`, `WriteOnce`, `WriteOwnGroup` and `WriteBehindHorizon` and the auxiliary invariants they rest on, with `InvariantBankWrite` for writes held in the register file's bank registers; 642 s at four tasks at a time | the first two invariants of the requirements proved with two lanes and four registers | `make formal-induction FORMAL_JOBS=4` |
-| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on commit 81bbffd | 950,140 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,562 (250,000), nvp_mac 150,897 (160,000), nvp_fma 139,081 (150,000), nvp_lsu 109,223 (120,000), nvp_perm 70,130 (90,000), nvp_vrf 93,718 and 32 macros (70,000, over, see the known issues), nvp_issue 51,748 (70,000), nvp_tcm 50,173 and 32 macros, nvp_loop 35,012 and 3 macros, nvp_cmdq 17,858, nvp_trap 11,960 and nvp_count 3,719 (118,722 together, 120,000), 59 in the top level and reset synchronizer | every unit within its budget | `make synth` |
-| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on commit 81bbffd | +3.333 ns, from `paddr_i[5]` to `prdata_o[2]` (the APB read, a same-cycle path the specification allows), after gain buffering and with no wires | 0 ns or more | `make synth` |
-| Paths between units, for each of the 88 ordered pairs that a path connects, before placement at the slow corner, on commit 81bbffd: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | every pair passes, the tightest nvp_cmdq to nvp_issue (+0.028 ns, four hops), then nvp_vrf to nvp_issue (+0.577 ns, four hops), nvp_cordic to nvp_issue (+1.836 ns) and nvp_trap to nvp_issue (+2.070 ns, three hops, from the trap controller's state). The paths from nvp_trap's horizon now start at its flops (`u_commit/horizon_o`), nvp_trap to nvp_fma keeping +2.772 ns | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` |
-| Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (826 of 832) and 99.2% of branches (1,149 of 1,158); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.2%, nvp_trap 100/100%, nvp_vrf 100/100%, packages 100/92.9%; all 112 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
+| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on commit 15164bc | 950,112 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,501 (250,000), nvp_mac 150,894 (160,000), nvp_fma 139,425 (150,000), nvp_lsu 109,075 (120,000), nvp_perm 69,918 (90,000), nvp_vrf 93,708 and 32 macros (70,000, over, see the known issues), nvp_issue 51,748 (70,000), nvp_tcm 50,169 and 32 macros, nvp_loop 34,996 and 3 macros, nvp_cmdq 17,966, nvp_trap 11,930 and nvp_count 3,723 (118,784 together, 120,000), 59 in the top level and reset synchronizer | every unit within its budget | `make synth` |
+| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on commit 15164bc | +3.423 ns, from `paddr_i[5]` to `prdata_o[7]` (the APB read, a same-cycle path the specification allows), after gain buffering and with no wires | 0 ns or more | `make synth` |
+| Paths between units, for each of the 88 ordered pairs that a path connects, before placement at the slow corner, on commit 15164bc: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | every pair passes, the tightest nvp_cmdq to nvp_issue (+0.028 ns, four hops), then nvp_vrf to nvp_issue (+0.577 ns, four hops), nvp_issue to nvp_cmdq (+1.541 ns, four hops) and nvp_cordic to nvp_issue (+1.831 ns). The paths from nvp_trap's horizon start at its flops (`u_commit/horizon_o`), nvp_trap to nvp_fma keeping +2.798 ns, and nvp_trap to nvp_loop, which now also carries the trap record's element into the resume compare, keeps +5.852 ns | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` |
+| Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (830 of 836) and 99.2% of branches (1,153 of 1,162); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/100%, nvp_vrf 100/100%, packages 100/92.9%; all 112 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
 | Layout of nvp_count alone at 64 MHz (earlier tree) | 4,588 cells, 58,302 um2 at 49% utilization; setup +7.23 ns slow and +9.78 ns fast, hold +0.53 ns slow and +0.11 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_count` |
 | Layout of nvp_trap alone at 64 MHz (earlier tree) | 13,088 cells, 163,174 um2 at 47% utilization; setup +2.241 ns slow and +6.209 ns fast, hold +0.381 ns slow and +0.102 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_trap` |
-| Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on this tree's RTL) | every control output low during reset and known after it, 38 cycles; the netlist compiles in 73 s at 9.1 GB and runs in 59 s at 3.2 GB | every control output known | `make gate-reset` |
+| Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on commit 15164bc) | every control output low during reset and known after it, 38 cycles; the netlist compiles in 75 s at 9.3 GB and runs in 68 s at 3.3 GB | every control output known | `make gate-reset` |
 | FIR program on the netlist of `make synth` on the tree before the four-slot rotator and the nvp_tcm slot plan change, ports only, one sample of the 64-sample block | passed, 10,951 cycles in 84 minutes beside other jobs; cycle counts and MAC use (2,064 of 2,241 by COUNT1 / COUNT0) equal to the RTL run, which the target checks; every TCM word written (128) equal to the model | bit-exact | `make gate-fir GATE_FIR_SAMPLES=1` |
 | nvp_count's netlist in lockstep with its RTL in Verilator (PDK cell models with their delayed nets tied to the pins, zero delay; earlier tree, recorded at commit b9d427a, before the last change to `dv/gate/gate.mk`, and nvp_count's RTL has not changed since) | 20,000 random cycles equal at every output; two netlist faults planted on copies as deliberate test bugs were caught | equal every cycle | `make gate-count-verilator` |
 
@@ -328,8 +333,9 @@ built yet, or a weakness that is known.
   select lines are flops, which `make elab` checks (the read and write
   enables have flops of their own, and the write data and strobes of a bank
   are one parallel select over the ring entries of the AXI write buffer, with
-  the core's word as default). `make synth UNIT=nvp_tcm` counts 50,240 cells
-  (3,050 flops) against 44,402 before, 6.3% more standard-cell area, and the
+  the core's word as default). `make synth UNIT=nvp_tcm` counted 50,240 cells
+  (3,050 flops) against 44,402 before, 6.3% more standard-cell area, and
+  50,072 cells on this tree, and the
   whole-design count of the unit group is under "Measured results". The
   parallel select matches simulation only while the entry mask is one-hot,
   which only the simulation assertion `OneEntryPerBank` checks, and formal
@@ -339,6 +345,25 @@ built yet, or a weakness that is known.
   write flag as before. After global routing of the second nvp_tcm attempt
   no slew violation was left in the AXI slave, but whether all 16 copies of
   the slot select flop survived was not checked.
+- nvp_tcm and the reset: only A_MEN of a TCM macro takes the asynchronous
+  clear. The flops of its address, data, mask, write and read pins and the
+  slot select in front of them have no reset, and each loads in every cycle
+  or with its enable. This holds the pins only while the reset tree's skew at
+  the assertion is well under a clock period, so that every A_MEN is low by
+  the second edge after the reset starts. The SDC cuts the assertion of
+  `rst_ni`, and no tool checks that skew. An A_MEN that falls inside the
+  macro's setup and hold window can still disturb the access in flight at its
+  own row, and the datasheet does not say whether other bytes of that word
+  can change. `make elab` checks the pins, and unit-tcm checks in zero-delay
+  simulation that one reset in mid-traffic per run leaves them alone. In a
+  four-state simulation these flops are X from power-up until first loaded.
+- nvp_loop registers the compare of a resume element with VL (`past_vl_q`),
+  so it trails VL by a cycle after a restore or a MODE write. That is safe
+  because both leave the dispatch stage empty in that cycle, which only the
+  simulation assertion `PastVlCurrent` checks. That a dispatch has a group
+  to issue exactly when it has an element below VL is asserted in nvp_loop
+  (`WorkHasLane`), and no receiving unit checks that an issued group carries
+  a lane.
 - The register file and TCM bank registers add cycles: a load now asks for
   its register write 7 cycles after its group enters the bank queues (6
   before), and a dependent read is granted a cycle later after a register
@@ -618,4 +643,4 @@ built yet, or a weakness that is known.
   enabled, so the specification contradicts itself there. A detection still
   pending when an interrupt, halt or abort trap is taken is dropped without a
   check, and a clear report for a tag the testbench does not hold is ignored.
-- CI took about 37 minutes on commit 81bbffd (its stages 2,186 s, with `make synth` beside it), against the ten minutes it aims at.
+- CI took about 46 minutes on commit 15164bc (its stages 2,587 s, with `make synth` beside it), against the ten minutes it aims at.
