@@ -111,18 +111,18 @@ taken at two lanes (49,583 cells in
 alone keep it above 40,000 cells. Release 1.0 waits until every unit's layout
 passes on one tree, so it is not declared.
 
-The table gives each unit's latest layout as it ended. The rows marked "this
-tree" ran on commit 5c744a9 (nvp_mac), d98ee34 (nvp_cordic, nvp_issue),
-0cb897e (nvp_perm, nvp_cmdq), cb94bf2 (nvp_fma, nvp_loop), 1c67292 (nvp_vrf),
-768d436 (nvp_tcm) or 22d721f (nvp_lsu), two at a time at four threads each,
-with nothing larger than one unit's tests beside them, except nvp_lsu, which
-ran alone at eight threads. For each of these units the RTL, `syn/nvp.sdc`
-and its settings in `syn/config.mk` are those of this tree, except where the
-row says that the RTL changed after it: nvp_perm (the squash drain), nvp_cmdq
-(decode closes its open loop bodies at an ABORT), nvp_loop (FILLING clears at
-the last outermost entry when an inner level branches back, and a resume at or
-past a lowered VL dispatches no group) and nvp_tcm (only A_MEN of a TCM macro
-takes the reset). nvp_tcm's row after the first attempt ran with the
+The table gives each unit's latest layout as it ended. The rows ran on
+commit 5c744a9 (nvp_mac), d98ee34 (nvp_cordic, nvp_issue), 0cb897e
+(nvp_perm), cb94bf2 (nvp_fma, nvp_loop), 1c67292 (nvp_vrf), 768d436
+(nvp_tcm), 22d721f (nvp_lsu) or 15164bc (nvp_cmdq), two at a time at four
+threads each, with nothing larger than one unit's tests beside them, except
+nvp_lsu, which ran alone at eight threads. For each of these units the RTL,
+`syn/nvp.sdc` and its settings in `syn/config.mk` are those of this tree,
+except where the row says that the RTL changed after it: nvp_perm (the
+squash drain), nvp_loop (FILLING clears at the last outermost entry when an
+inner level branches back, and a resume at or past a lowered VL dispatches
+no group) and nvp_tcm (only A_MEN of a TCM macro takes the reset). nvp_tcm's
+row after the first attempt ran with the
 floorplan of this tree. `syn/bank_macros.tcl` places the banks of nvp_vrf as before when
 `NVP_BANK_CHANNEL_ROWS` is not set. A finished run is read by `syn/pnr_report.py` at the end
 of its log, which since commit c8317ba takes the slacks from the final netlist
@@ -148,9 +148,9 @@ setup slack there) was stopped in the first iteration of detailed routing with
 | nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | this tree, finished, passed on the second attempt, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic NVP_PARAMS="Lanes 2"` |
 | nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma NVP_PARAMS="Lanes 2"` |
 | nvp_issue, two lanes and eight registers | 41,789 before placement | | | +0.07 ns after global routing | | 28,851 after the first iteration | | this tree, global routing without overflow, stopped in the second iteration of detailed routing after 57 minutes of it, when the time set for layouts ran out | `make pnr UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"` |
-| nvp_cmdq, full size | 27,203 | 380,166 um2 | 53% | +0.178 / +4.575 ns | +0.419 / +0.103 ns | 0 | 0 | commit 0cb897e, RTL before the clear of the open loop bodies at an ABORT, finished, passed | `make pnr UNIT=nvp_cmdq` |
+| nvp_cmdq, full size | 27,289 | 380,863 um2 | 53% | -0.006 / +4.534 ns | +0.435 / +0.099 ns | 0 | 0 | this tree (commit 15164bc), finished, failed on setup at the slow corner by 0.006 ns (after global routing the worst path was the same-cycle APB read from `paddr_i[3]` to `prdata_o[17]` in `u_regs`, at -0.089 ns). Detailed routing 35 minutes. On commit 0cb897e, before the clear of the open loop bodies at an ABORT, the unit passed with +0.178 ns | `make pnr UNIT=nvp_cmdq` |
 | nvp_lsu, two lanes | 64,108 | 886,173 um2 | 51% | +0.813 / +4.996 ns | +0.360 / +0.055 ns | 0 | 0 | this tree (commit 22d721f), finished, passed, alone at eight threads (detailed routing 85 minutes, whole run 108 minutes). `syn/pnr_timing.tcl` reports 596 drivers without parasitics | `make pnr UNIT=nvp_lsu NVP_PARAMS="Lanes 2" JOBS=8` |
-| nvp_loop, full size | 52,083 | 915,669 um2 | 51% | +1.291 / +5.391 ns | +0.007 / +0.040 ns | 0 | 0 | commit cb94bf2, RTL before the FILLING and resume changes of this tree, finished, passed (detailed routing 86 minutes). Since then the loop buffer's enables pass through the RAM wrapper's new read enable port, with the same gates as before | `make pnr UNIT=nvp_loop` |
+| nvp_loop, full size | 52,083 | 915,669 um2 | 51% | +1.291 / +5.391 ns | +0.007 / +0.040 ns | 0 | 0 | commit cb94bf2, RTL before the FILLING and resume changes of this tree, finished, passed (detailed routing 86 minutes). Since then the loop buffer's enables pass through the RAM wrapper's new read enable port, with the same gates as before. The run on commit 15164bc stopped in its first global route on GRT-0183, a fault of the router (known issues) | `make pnr UNIT=nvp_loop` |
 
 ## Features that work
 
@@ -267,20 +267,34 @@ registered outputs. The `make synth` and `make gate-reset` rows ran on commit
 Each line is a test that fails, a target that is missed, a feature that is not
 built yet, or a weakness that is known.
 
-- Layout: nvp_mac, nvp_cordic and nvp_fma (two lanes each) and nvp_cmdq and
-  nvp_loop (full size) passed with the RTL of this tree, nvp_fma and nvp_loop
-  on commit cb94bf2. nvp_count passed on an earlier tree with the RTL it has
-  now. nvp_vrf (two lanes) finished with 0 DRC errors and +1.782 ns of setup
+- Layout: nvp_mac, nvp_cordic, nvp_fma and nvp_lsu (two lanes each) passed
+  with the RTL of this tree, nvp_fma on commit cb94bf2 and nvp_lsu on commit
+  22d721f. nvp_count passed on an earlier tree with the RTL it has now.
+  nvp_vrf (two lanes) finished with 0 DRC errors and +1.782 ns of setup
   slack at the slow corner, but missed hold by 0.302 ns at the fast corner.
-  nvp_tcm (full size), nvp_issue (two lanes, eight registers), nvp_lsu (two
-  lanes) and nvp_trap (full size, on its new RTL) were stopped in detailed
-  routing without a result. nvp_perm's row (passed) is from RTL before the
-  longer squash drain of this tree (four cycles in place of three), and it
-  has not been laid out again. nvp_loop's hold slack at the slow corner is
-  +0.007 ns, inside the flow's 0.2 ns repair margin. Detailed routing is the
-  long stage: at four threads, two layouts at a time, it took 51 minutes for
-  nvp_fma, 52 for nvp_cordic, 53 for nvp_vrf (and 43 more for the routes
-  after the hold repair and the antenna repairs) and 86 for nvp_loop.
+  nvp_issue (two lanes, eight registers) and nvp_trap (full size, on its new
+  RTL) were stopped in detailed routing without a result. nvp_perm's row
+  (passed) is from RTL before the longer squash drain of this tree (four
+  cycles in place of three), and it has not been laid out again. nvp_cmdq
+  (full size) on commit 15164bc finished with 0 DRC errors but missed setup
+  at the slow corner by 0.006 ns. After global routing its worst path was
+  the same-cycle APB read from `paddr_i[3]` to `prdata_o[17]` in `u_regs`
+  (-0.089 ns), which this tree did not change, and the same unit passed with
+  +0.178 ns on commit 0cb897e. The input delay of that path counts from the
+  clock pin of the unit's first flop by name, which is now a decode flop
+  (`u_decode/outer_used_q[0]`, 1.0 ns of clock latency), so the budget moves
+  with the clock tree. The final report gives the slack but not the path.
+  nvp_loop and nvp_tcm have no layout result on this tree. nvp_loop on commit 15164bc
+  stopped in its first global route on GRT-0183 (heap underflow during 3D
+  maze routing), a fault of the OpenROAD global router that was reported
+  upstream (The-OpenROAD-Project/OpenROAD, issue 10273) and mended there
+  after the version here (pull request 11404). It was not run again. nvp_tcm
+  was not laid out on this tree. nvp_loop's hold slack at the slow corner in
+  its row is +0.007 ns, inside the flow's 0.2 ns repair margin. Detailed
+  routing is the long stage: at four threads, two layouts at a time, it took
+  51 minutes for nvp_fma, 52 for nvp_cordic, 53 for nvp_vrf (and 43 more for
+  the routes after the hold repair and the antenna repairs) and 86 for
+  nvp_loop, and 85 minutes for nvp_lsu alone at eight threads.
 - Layout of nvp_vrf on commit 1c67292: the worst hold path at the fast corner
   runs from the read word register `rd_word_q[17]` through two hold cells to
   `A_ADDR[5]` of a bank macro, which asks for 0.478 ns of hold, with the SDC's
