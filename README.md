@@ -286,9 +286,10 @@ built yet, or a weakness that is known.
   with the clock tree. The final report gives the slack but not the path.
   nvp_loop and nvp_tcm have no layout result on this tree. nvp_loop on commit 15164bc
   stopped in its first global route on GRT-0183 (heap underflow during 3D
-  maze routing), a fault of the OpenROAD global router that was reported
-  upstream (The-OpenROAD-Project/OpenROAD, issue 10273) and mended there
-  after the version here (pull request 11404). It was not run again. nvp_tcm
+  maze routing), a fault of the OpenROAD global router that its project
+  has reported ("Underflow error after antenna repair") and mended after the
+  version here ("grt: recover edge instead of failing on maze3D"). It was
+  not run again. nvp_tcm
   was not laid out on this tree. nvp_loop's hold slack at the slow corner in
   its row is +0.007 ns, inside the flow's 0.2 ns repair margin. Detailed
   routing is the long stage: at four threads, two layouts at a time, it took
