@@ -96,6 +96,15 @@ export NVP_BANK_CHANNEL_ROWS = 32
 export MACRO_PLACE_HALO = 10 10
 endif
 
+# On the tree with the FILLING and resume changes, nvp_loop's first global
+# route stopped on GRT-0183, a heap underflow in the router's 3D maze search
+# where it finds no path for a net in its search region. Its earlier layout at
+# 40% passed, so we give the unit a larger core and less congestion, which
+# leaves the maze search fewer nets to reroute.
+ifeq ($(DESIGN_NAME),nvp_loop)
+export CORE_UTILIZATION = 35
+endif
+
 # Units alone have thousands of ports, more than the default pin spacing fits
 # on the edge of a die sized for their cells.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
