@@ -96,11 +96,10 @@ export NVP_BANK_CHANNEL_ROWS = 32
 export MACRO_PLACE_HALO = 10 10
 endif
 
-# On the tree with the FILLING and resume changes, nvp_loop's first global
-# route stopped on GRT-0183, a heap underflow in the router's 3D maze search
-# where it finds no path for a net in its search region. Its earlier layout at
-# 40% passed, so we give the unit a larger core and less congestion, which
-# leaves the maze search fewer nets to reroute.
+# nvp_loop takes a larger core, because at 40% its first global route can stop
+# on GRT-0183, a heap underflow in the router's 3D maze search when it finds no
+# path for a net inside its search region. Less congestion leaves that search
+# fewer nets to reroute.
 ifeq ($(DESIGN_NAME),nvp_loop)
 export CORE_UTILIZATION = 35
 endif
