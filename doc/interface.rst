@@ -148,7 +148,8 @@ Output load                       10 fF
 ================================= ===========================================
 
 ``rst_ni`` is asynchronous and has no timing budget at the ports. Inside the
-unit the synchronized reset is timed to every flop's asynchronous clear.
+unit the release of the synchronized reset is timed to every flop's
+asynchronous clear, and its assertion is not timed.
 
 Most outputs, every ready and valid output included, are driven by flops. The
 outputs in the table below also depend on inputs of the same cycle through
@@ -1175,7 +1176,9 @@ state.
 
 ``cmd_ready_o`` is low from the cycle after the ABORT write until the abort is
 complete. Commands accepted up to and including the cycle of the write are
-discarded. The abort is complete when ``cmd_ready_o`` is high again, at most
+discarded, and so are the loop bodies that decode had open for them: decode
+checks the first command after the abort as outside every loop. The abort is
+complete when ``cmd_ready_o`` is high again, at most
 34 cycles after the write; STATUS.IDLE then rises once QUIESCENT is high, and
 sets IRQ_STATUS.IDLE. ERROR, FLAGS, IRQ_EN and IRQ_STATUS are not changed by
 the abort itself.

@@ -304,18 +304,20 @@ AW and AR handshakes complete at the edge after that (edge 4 in the count of
 the specification's "Reset" section). WREADY sets at the edge of the first AW
 handshake at the earliest, which puts the first W beat at edge 5.
 
-The assertion of the reset is not timed. The SDC cuts ``rst_ni``, and
-recovery and removal cover only its release, so the clears land across the
-unit with the skew of the reset tree. The TCM keeps its contents over a
+The assertion of the reset is not timed. At the top level the SDC cuts
+``rst_ni``, and recovery and removal cover only the release of the
+synchronized reset, so the clears land across the unit with the skew of the
+reset tree. The TCM keeps its contents over a
 reset, and a clear that reached an address, data or select flop ahead of the
 enables of a busy bank would let a clock edge in between write a wrong word
 to a wrong row. The rule is therefore that the assertion of the reset may
-change only A_MEN of a macro. Every other input pin, and every select in
-front of one, keeps its value until an edge after A_MEN has fallen. The
-register file and the loop buffer are outside this rule, because the
-specification leaves their contents unknown after a reset.
+change only A_MEN of a macro. No other input pin, and no select in front of
+one, takes the reset, so each can change only at a clock edge. The register
+file and the loop buffer are outside this rule, because the specification
+leaves their contents unknown after a reset.
 
-We meet the rule by giving the asynchronous clear to the enable flops alone:
+Of the flops in front of the macro pins, only the enables take the
+asynchronous clear:
 
 ============================================= ========== ====================
 Flops                                         Reset      Loaded
@@ -334,15 +336,16 @@ Flops                                         Reset      Loaded
 At an edge near the assertion a macro thus sees the access that was in
 flight, or the same pins with A_MEN low. A flop without reset may load a
 wrong value at such an edge from logic whose flops are clearing, but the
-macro samples that value at the next edge, by which A_MEN is low. We rely
-on two facts. First, A_MEN low makes the macro ignore every other pin (the
+macro samples that value at the next edge, by which A_MEN is low. This rests
+on two points. First, A_MEN low makes the macro ignore every other pin (the
 operation table of the datasheet, with A_BIST_EN tied low). A_WEN and A_REN only choose the
 operation while A_MEN is high, and the macro's timing checks treat them like
-the address, so they are held as well. Second, the skew of the reset tree is
-far below the 15.625 ns period, so every enable is low at the second edge
-after the reset starts to assert. A clear that lands in the setup and hold
-window of A_MEN leaves that one access open, at the row and with the data it
-already had.
+the address, so they are held as well. Second, we assume that the skew of
+the reset tree is far below the 15.625 ns period, so that every enable is low
+at the second edge after the reset starts to assert. No tool checks that
+skew. A clear that lands in the setup and hold window of A_MEN leaves the
+access in flight at its own row undefined, and the datasheet does not say
+what it does to the other bytes of that word.
 
 A flop without reset must not matter until it is loaded. Nothing reads
 ``read_en_q``, ``write_en_q`` or ``row_q`` while ``enable_q`` is clear, and
@@ -434,8 +437,9 @@ input pin but A_CLK and A_MEN, stopping at flops and macros as before, and
 fails when the cone holds a flop with an asynchronous clear, set or load (a
 ``$adff``, ``$aldff`` or ``$dffsr`` cell of any variant). It also requires
 such flops in the cone of A_MEN, so that it cannot pass on an empty
-selection. A clear on the slot select, on the core stage's write or read bit
-or on any plan register but ``enable_q`` makes it fail and lists the flop.
+selection. A clear on the slot select, the core stage's pin flops,
+``read_en_q``, ``write_en_q``, ``row_q``, ``entry_q`` or the write ring makes
+it fail and lists the flop.
 
 ``unit-tcm`` (``dv/unit/tcm``) drives the slave from its own AXI master and
 checks it against a byte-level memory model, with core traffic in another
@@ -454,8 +458,7 @@ accepted behind them, holds AW, W and AR through the reset and checks that
 nothing is taken at the first edge after it, that AW and AR are taken at the
 second and that W is taken at the third. When that reset falls, every macro
 must have A_MEN low and its other input pins at the values they had before.
-Zero-delay simulation clears every flop at once, so a pin that moves there
-would move on silicon while its enable may still be high. INCR bursts that
+INCR bursts that
 carry out of bit 31 come both as directed cases (two 8-byte beats and four
 4-byte beats at 0xFFFFFFF8, sixteen 1-byte beats at 0xFFFFFFFA, 256 8-byte
 beats at 0xFFFFFC00) and now and then among the random bursts, and a read of the
@@ -478,25 +481,13 @@ nvp_tcm_axi_write with its generator     9,155
 nvp_ram_1p wrappers                      96
 ======================================== =======
 
-The select of the write data is what grew. Before the read and write bits
-got flops of their own and the write data its single select, the same
-target gave 44,402 cells with 3,018 flops, and the standard cells took
-519,288 um2 against 554,470 um2 now (the chip area of ``synth_stat.txt``
-less the 32 macros). The entry select was then an AND-OR in nvp_tcm_axi
-followed by the slot select in nvp_tcm, which the flow's ABC area script
-maps into AND-OR-invert cells. The parallel case of eight entries with the
-core's word as default comes out as NAND gates and inverters instead, about
-ten more cells for each of the 576 selected bits. Written as a chain of
-two-input multiplexers it took more area still in a trial of the select
-alone.
-
-Before the core register stage and the one-hot write entry the same target
-gave 49,849 cells with 2,170 flops, and 46,407 before the slot plan took its
-present form. The core stage and the copies of the slot select add 752
-flops and 704 selects to nvp_tcm, and the one-hot entries and macro enables
-add 96 flops to the plan. The rotation of the write ring to its head, which
-the one-hot entry removed, was larger than all of that. In the whole design ``make synth`` counted 47,994 cells for nvp_tcm
-before these changes and has not been run since.
+The write data select is the largest part of nvp_tcm itself. It is one
+parallel case of the eight ring entries with the core's word as default,
+which the flow's ABC area script maps into NAND gates and inverters, about
+ten cells for each of the 576 selected bits. The standard cells take
+554,470 um2 (the chip area of ``synth_stat.txt`` less the 32 macros). In the
+whole design ``make synth`` counts the unit's cells under "Measured results"
+of the README.
 
 No path runs from an input of nvp_tcm to a macro pin in one cycle. The
 requests of nvp_lsu reach only the grant gates and the core stage, and the

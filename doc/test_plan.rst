@@ -31,8 +31,8 @@ unit-loop           Nested loops with coinciding ends, counts 0, 1 and 65,535,
                     its commits in turn, so FILL and FILLING are compared
                     where the fill pass ends on an inner branch back. Resumes
                     are checked by the first dispatch's groups and lanes
-                    against elements e to VL-1, after MODE.VL was lowered
-                    below e as well
+                    against elements e to VL-1, after MODE.VL was written
+                    at, below or above e as well
 unit-issue          The three scoreboard rules, group order, horizon and
                     commit, SYNC, window occupancy, full rate without stalls
 unit-vrf            Every operand against a register file model, age order of

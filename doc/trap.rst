@@ -181,8 +181,7 @@ unit sees it. Its post-modify and loop effects still take effect at commit.
 Take a VST resumed at element 42 after MODE was written with VL 41. With
 ceil(41/8) = 6 groups, group 5 would issue with lanes 0 and 1 cut by the
 resume mask and lanes 1 to 7 by the last-group mask, so it would carry no
-lane. With 5 groups nothing issues. nvp_loop registers the compare of the
-element with VL, so the dispatch path gains only a select on the group count.
+lane. With 5 groups nothing issues.
 
 We remember the resumed instruction's tag from its dispatch until it commits.
 If the unit traps again at that instruction, the record keeps the saved operand,
