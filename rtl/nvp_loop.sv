@@ -308,9 +308,9 @@ module nvp_loop
   end
 
   // Resume element at or past VL
-  // We register the compare to keep it off the dispatch path. It then trails
-  // run_mode by a cycle after a restore or a MODE write, and both leave the
-  // stage empty in that cycle.
+  // We register the compare to keep it off the dispatch path. It trails
+  // run_mode by a cycle, which does no harm, because only a resume sets
+  // ctx_pending_q and its restore leaves the stage empty in that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       past_vl_q <= 1'b0;
@@ -339,7 +339,7 @@ module nvp_loop
     if (stage_q.uop.vector) begin
       disp_o.groups = (NVP_GROUP_W + 1)'((run_mode.vl + NVP_VL_W'(NVP_LANES - 1)) >> NVP_LANE_W);
     end
-    // With MODE.VL lowered below the resume element, the element's group may
+    // With MODE.VL at or below the resume element, the element's group may
     // still be below ceil(VL/8) and would issue with no lane. We end the
     // groups at floor(VL/8) instead, which is never above the element's
     // group, so issue, clearance and the units see no group at all.
