@@ -182,9 +182,7 @@ module nvp_tcm
     //
     // The select has no reset, because its clear would land with the skew of
     // the reset tree and could switch the address, data and write pins while
-    // a macro is still enabled. It follows the phase in reset as well, so it
-    // is set in the first cycle after reset. That phase 0 carries no access,
-    // because both enables are still clear.
+    // a macro is still enabled.
     (* keep *)
     always_ff @(posedge clk_i) begin
       core_slot_q <= grant_phase;
@@ -207,9 +205,8 @@ module nvp_tcm
       end
     end
 
-    // Core access stage, other pins. The reset reaches a macro through A_MEN
-    // alone, so these flops have no reset and load in every cycle. Nothing
-    // reads them but with core_en_q, which the reset clears.
+    // Core access stage, other pins, no reset like the slot select. Nothing
+    // reads them but with core_en_q.
     always_ff @(posedge clk_i) begin
       core_we_q    <= core_we_i[b];
       core_re_q    <= !core_we_i[b];

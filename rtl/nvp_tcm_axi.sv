@@ -301,11 +301,10 @@ module nvp_tcm_axi
     end
   end
 
-  // Other bank pins. The reset may reach a macro through A_MEN alone, so
-  // these flops have no reset. They matter only while enable_q is set, which
-  // the same plan loads. The entries are cleared after the slot, so that
-  // nvp_tcm can use them as the select lines of the write data with the
-  // core's data as default, and they load in every cycle, reset included.
+  // Other bank pins, no reset, because only A_MEN may follow the reset's
+  // assertion. They matter only while enable_q is set, which the same plan
+  // loads. The entries clear after the slot, so that nvp_tcm can use them as
+  // the write data selects with the core's word as default.
   always_ff @(posedge clk_i) begin
     entry_q <= '0;
     if (plan) begin
