@@ -73,9 +73,6 @@ module nvp_cmdq_regs
     output logic                                       count_freeze_o
 );
 
-  // FILL is placed after LOOP2, which ends at 0x060. The package offset of
-  // 0x058 would land on LOOP2 word 0.
-  localparam logic [11:0] FillOffset = 12'h064;
   localparam int unsigned LevelStride = 12;
   localparam int unsigned AregStride = 12;
 
@@ -171,56 +168,84 @@ module nvp_cmdq_regs
   assign pslverr_o = refused;
 
   // Read data
+  // The offsets never overlap, so each group of registers selects its own
+  // word, zero outside the group, and the groups are ORed. That keeps the
+  // same-cycle read path a few selects deep without a select per bit and
+  // source.
+  logic [31:0] read_base;
+  logic [31:0] read_loop;
+  logic [31:0] read_addr;
+  logic [31:0] read_bound;
+  logic [31:0] read_count;
+  logic [31:0] read_check;
   logic [31:0] read_data;
 
+  // Control, status, trap record and FILL
   always_comb begin
-    read_data = '0;
+    read_base = '0;
     unique case (offset)
-      NVP_REG_ID: read_data = {NVP_ID_MAGIC, NVP_ID_VERSION, 4'b0, 8'(NVP_RESULT_SLOTS)};
+      NVP_REG_ID: read_base = {NVP_ID_MAGIC, NVP_ID_VERSION, 4'b0, 8'(NVP_RESULT_SLOTS)};
       NVP_REG_STATUS: begin
-        read_data[5:0] = {result_wait_i, quiescent, halted_i, trapped_i, idle, busy};
+        read_base[5:0] = {result_wait_i, quiescent, halted_i, trapped_i, idle, busy};
       end
-      NVP_REG_ERROR: read_data[3:0] = error_q;
-      NVP_REG_FLAGS: read_data[4:0] = flags_q;
-      NVP_REG_IRQ_EN: read_data[3:0] = irq_en_q;
-      NVP_REG_IRQ_STATUS: read_data[3:0] = irq_status_q;
-      NVP_REG_MODE: read_data[$bits(nvp_mode_t)-1:0] = mode_i;
-      NVP_REG_TRAP_CAUSE: read_data = trap_cause_i;
-      NVP_REG_TRAP_POS: read_data = trap_pos_i;
-      NVP_REG_TRAP_SCALAR: read_data = trap_scalar_i;
-      FillOffset: read_data[8:0] = {filling_i, 1'b0, fill_i};
+      NVP_REG_ERROR: read_base[3:0] = error_q;
+      NVP_REG_FLAGS: read_base[4:0] = flags_q;
+      NVP_REG_IRQ_EN: read_base[3:0] = irq_en_q;
+      NVP_REG_IRQ_STATUS: read_base[3:0] = irq_status_q;
+      NVP_REG_MODE: read_base[$bits(nvp_mode_t)-1:0] = mode_i;
+      NVP_REG_TRAP_CAUSE: read_base = trap_cause_i;
+      NVP_REG_TRAP_POS: read_base = trap_pos_i;
+      NVP_REG_TRAP_SCALAR: read_base = trap_scalar_i;
+      NVP_REG_FILL: read_base[8:0] = {filling_i, 1'b0, fill_i};
+      NVP_REG_COUNT_CTRL: read_base[0] = count_frozen_i;
       default: ;
     endcase
+  end
 
+  // Loop levels
+  always_comb begin
+    read_loop = '0;
     for (int level = 0; level < NVP_LOOP_LEVELS; level++) begin
       if (offset == NVP_REG_LOOP0 + 12'(LevelStride * level)) begin
-        read_data[NVP_COUNT_W:0] = {loop_i[level].active, loop_i[level].remaining};
+        read_loop[NVP_COUNT_W:0] = {loop_i[level].active, loop_i[level].remaining};
       end
       if (offset == NVP_REG_LOOP0 + 12'(LevelStride * level + 4)) begin
-        read_data[NVP_LOOPBUF_W-1:0] = loop_i[level].start;
+        read_loop[NVP_LOOPBUF_W-1:0] = loop_i[level].start;
       end
       if (offset == NVP_REG_LOOP0 + 12'(LevelStride * level + 8)) begin
-        read_data[NVP_LOOPBUF_W-1:0] = loop_i[level].last;
+        read_loop[NVP_LOOPBUF_W-1:0] = loop_i[level].last;
       end
     end
+  end
 
+  // Address registers, addresses apart from base and length
+  always_comb begin
+    read_addr  = '0;
+    read_bound = '0;
     for (int n = 0; n < NVP_AREGS; n++) begin
-      if (offset == NVP_REG_AREG0 + 12'(AregStride * n)) read_data = areg_i[n].addr;
-      if (offset == NVP_REG_AREG0 + 12'(AregStride * n + 4)) read_data = areg_i[n].base;
-      if (offset == NVP_REG_AREG0 + 12'(AregStride * n + 8)) read_data = areg_i[n].length;
+      if (offset == NVP_REG_AREG0 + 12'(AregStride * n)) read_addr = areg_i[n].addr;
+      if (offset == NVP_REG_AREG0 + 12'(AregStride * n + 4)) read_bound = areg_i[n].base;
+      if (offset == NVP_REG_AREG0 + 12'(AregStride * n + 8)) read_bound = areg_i[n].length;
     end
+  end
 
+  // Utilization counters
+  always_comb begin
+    read_count = '0;
     for (int n = 0; n < NVP_COUNTERS; n++) begin
-      if (offset == NVP_REG_COUNT0 + 12'(4 * n)) read_data = count_i[n];
+      if (offset == NVP_REG_COUNT0 + 12'(4 * n)) read_count = count_i[n];
     end
-    if (offset == NVP_REG_COUNT_CTRL) read_data[0] = count_frozen_i;
+  end
 
+  // Protection regions and watchpoints
+  always_comb begin
+    read_check = '0;
     if (prot_hit) begin
       unique case (block_word)
-        WordBase:  read_data = prot_q[prot_index].base;
-        WordLimit: read_data = prot_q[prot_index].limit;
+        WordBase:  read_check = prot_q[prot_index].base;
+        WordLimit: read_check = prot_q[prot_index].limit;
         default: begin
-          read_data[2:0] = {
+          read_check[2:0] = {
             prot_q[prot_index].deny_store, prot_q[prot_index].deny_load, prot_q[prot_index].enable
           };
         end
@@ -229,10 +254,10 @@ module nvp_cmdq_regs
 
     if (watch_hit) begin
       unique case (block_word)
-        WordBase:  read_data = watch_q[watch_index].addr;
-        WordLimit: read_data = watch_q[watch_index].mask;
+        WordBase:  read_check = watch_q[watch_index].addr;
+        WordLimit: read_check = watch_q[watch_index].mask;
         default: begin
-          read_data[2:0] = {
+          read_check[2:0] = {
             watch_q[watch_index].on_store, watch_q[watch_index].on_load, watch_q[watch_index].enable
           };
         end
@@ -240,7 +265,9 @@ module nvp_cmdq_regs
     end
   end
 
-  assign prdata_o = psel_i && !pwrite_i ? read_data : '0;
+  assign read_data = read_base | read_loop | read_addr | read_bound | read_count | read_check;
+
+  assign prdata_o  = psel_i && !pwrite_i ? read_data : '0;
 
   // Write decode
   logic write_ctrl;
