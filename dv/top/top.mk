@@ -31,7 +31,7 @@ TOP_TESTS := fir biquad \
   fir_axi biquad_axi biquad_eq biquad_eq_axi permute_zip_odd fir_double_buffer biquad_double_buffer \
   axi_core_words_1 axi_core_words_2 axi_core_words_3 axi_core_words_4 axi_core_words_5 \
   axi_core_words_6 axi_reset_bytes loop_limits trap_levels \
-  trap_perm_drain lsu_rates lsu_store_hold
+  trap_perm_drain lsu_rates lsu_store_hold apb_map_reset apb_map_state
 
 # The longest cases start first, so that the parallel run ends with short ones
 TOP_LONG := trap_fir_piled trap_fir loop_limits trap_chained_reduction_loops trap_chained_reduction_vmvs \
@@ -55,7 +55,7 @@ TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/top/top_host.cpp dv/top/t
   dv/top/top_core_words.cpp \
   dv/top/top_flags.cpp \
   dv/top/top_biquad_eq.cpp dv/top/top_permute_zip.cpp dv/top/top_cover_cases.cpp dv/top/top_lsu_rates.cpp \
-  dv/top/top_rotator_corners.cpp \
+  dv/top/top_rotator_corners.cpp dv/top/top_apb_map.cpp \
   dv/model/nvp_model.cpp dv/model/nvp_model_trap.cpp dv/programs/programs.cpp \
   dv/programs/random_program.cpp $(MODEL_UNITS_SRC)
 TOP_INCLUDES := -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/dv/programs -I$(CURDIR)/sw

@@ -49,6 +49,7 @@ void add_rotator_corner_cases(std::map<std::string, Case>& all);
 void add_cover_cases(std::map<std::string, Case>& all);
 void add_lsu_rate_cases(std::map<std::string, Case>& all);
 void add_reset_cases(std::map<std::string, Case>& all);
+void add_apb_map_cases(std::map<std::string, Case>& all);
 
 namespace axi {
 class Master;

@@ -146,6 +146,7 @@ std::map<std::string, Case> cases() {
   add_lsu_rate_cases(all);
   all["file"] = program_file;
   add_reset_cases(all);
+  add_apb_map_cases(all);
   for (uint32_t seed = 1; seed <= kFftSeeds; seed++) {
     all["fft_1024_" + std::to_string(seed)] = [seed](TopBench& bench, const Options& options) {
       return fft(bench, nvp::fft_data(10, seed), options);
