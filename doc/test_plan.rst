@@ -854,6 +854,18 @@ resume_vl_lowered       The handler writes MODE with a new VL while trapped: a
                         VL-1 of the new VL and none when e is at or above it,
                         and the RET and the vector instructions after it must
                         run to idle
+apb_map_reset           Every word of the 4 KiB APB space after reset and after
+                        FREEZE and CLEAR of the counters: ID, STATUS, COUNT0
+                        by the cycles since reset, every other offset and
+                        every unnamed bit 0
+apb_map_state           Every word of the APB space with every writable
+                        register set, the counters holding known group counts,
+                        a0 to a7 holding their own values, while trapped inside
+                        three nested loops and again when idle, after writes
+                        that flip every named bit, after refused MODE writes
+                        and after all-ones writes to every read-only and
+                        unlisted offset, against the register map and the
+                        reference model
 ======================= ========================================================
 
 Each case prints its trap points by cause into ``build/top/results.txt``, and
