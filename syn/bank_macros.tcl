@@ -61,11 +61,30 @@ proc place_banks {} {
   set core_width [expr {[$core xMax] - [$core xMin]}]
   set core_height [expr {[$core yMax] - [$core yMin]}]
   set min_channel_x [expr {2 * $halo_x + 10 * $row_height}]
+
+  # With NVP_BANK_MIDDLE_GAP set (in um), the columns split into a left and a
+  # right half that far apart, and the other gaps share what is left of the
+  # core width. nvp_tcm uses this, because most of its logic gathers between
+  # the two middle columns.
+  set split [info exists ::env(NVP_BANK_MIDDLE_GAP)]
+  set first_try 1
+  if {$split} {
+    set middle_gap [expr {round($::env(NVP_BANK_MIDDLE_GAP) * $dbu)}]
+    if {$middle_gap < $min_channel_x} {
+      error "bank_macros.tcl: NVP_BANK_MIDDLE_GAP is narrower than a channel"
+    }
+    set first_try 2
+  }
+
   set columns 0
-  for {set try 1} {$try <= $pairs} {incr try} {
+  for {set try $first_try} {$try <= $pairs} {incr try} {
     set per_column [expr {($pairs + $try - 1) / $try}]
     set channel [expr {($core_height - $per_column * $pair_height) / ($per_column + 1)}]
-    set column_gap [expr {($core_width - $try * $width) / ($try + 1)}]
+    if {$split} {
+      set column_gap [expr {($core_width - $try * $width - $middle_gap) / $try}]
+    } else {
+      set column_gap [expr {($core_width - $try * $width) / ($try + 1)}]
+    }
     if {$column_gap < $min_channel_x} {
       break
     }
@@ -77,11 +96,15 @@ proc place_banks {} {
   if {$columns == 0} {
     error "bank_macros.tcl: $count banks do not fit in columns of pairs in this core"
   }
+  set left_columns [expr {(($pairs + $per_column - 1) / $per_column + 1) / 2}]
 
   for {set pair 0} {$pair < $pairs} {incr pair} {
     set column [expr {$pair / $per_column}]
     set slot [expr {$pair % $per_column}]
     set x [expr {[$core xMin] + $column_gap + $column * ($width + $column_gap)}]
+    if {$split && $column >= $left_columns} {
+      set x [expr {$x + $middle_gap - $column_gap}]
+    }
     set x [expr {$x - $x % $site_width}]
     set y [expr {[$core yMin] + $channel + $slot * ($channel + $pair_height)}]
     set y [expr {$y - ($y - [$core yMin]) % $row_height}]

@@ -91,9 +91,19 @@ endif
 # buffers at the macro pins could not be placed after global routing. So the
 # two macros of each bank face each other across a channel of 32 rows, where
 # the bank's registers and read select sit, and the halo is cut to 10 um.
+#
+# The placer puts the AXI slave and most of the unit's own logic, about four
+# fifths of the cell area, between the second and third columns, and with the
+# columns evenly spaced the Metal2 there runs out of tracks. So the left and
+# right halves of the columns stand 900 um apart, and the cells are spread to
+# 40% density. The core is sized at 35% utilization, so that the four outer
+# gaps stay about 300 um wide and the channels between pairs about 100 um high.
 ifeq ($(DESIGN_NAME),nvp_tcm)
 export NVP_BANK_CHANNEL_ROWS = 32
 export MACRO_PLACE_HALO = 10 10
+export NVP_BANK_MIDDLE_GAP = 900
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.40
 endif
 
 # On the tree with the FILLING and resume changes, nvp_loop's first global
