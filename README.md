@@ -97,8 +97,8 @@ synth` writes. The whole-design `make synth` took about 40 minutes on commit
 15164bc, beside a CI run. A unit alone takes seconds to minutes.
 
 Layout runs unit by unit, because the design (about 920,000 cells) is far
-past the 40,000 cells up to which one layout run is practical here. nvp_count,
-nvp_trap and nvp_cmdq were laid out at full size on earlier trees (rows under
+past the 40,000 cells up to which one layout run is practical here. nvp_count
+and nvp_trap were laid out at full size on earlier trees (rows under
 "Measured results"). The plan
 is to lay out nvp_loop and nvp_tcm at full size and the lane-parallel units
 (nvp_mac, nvp_fma, nvp_cordic, nvp_perm, nvp_vrf) at two lanes, where each
@@ -113,30 +113,33 @@ passes on one tree, so it is not declared.
 
 The table gives each unit's latest layout as it ended. The rows ran on
 commit 5c744a9 (nvp_mac), d98ee34 (nvp_cordic, nvp_issue), 0cb897e
-(nvp_perm), cb94bf2 (nvp_fma, nvp_loop), 1c67292 (nvp_vrf), 768d436
-(nvp_tcm), 22d721f (nvp_lsu) or 15164bc (nvp_cmdq), two at a time at four
-threads each, with nothing larger than one unit's tests beside them, except
-nvp_lsu, which ran alone at eight threads. For each of these units the RTL,
-`syn/nvp.sdc` and its settings in `syn/config.mk` are those of this tree,
-except where the row says that the RTL changed after it: nvp_perm (the
-squash drain), nvp_loop (FILLING clears at the last outermost entry when an
-inner level branches back, and a resume at or past a lowered VL dispatches
-no group) and nvp_tcm (only A_MEN of a TCM macro takes the reset). nvp_tcm's
-row after the first attempt ran with the
-floorplan of this tree. `syn/bank_macros.tcl` places the banks of nvp_vrf as before when
-`NVP_BANK_CHANNEL_ROWS` is not set. A finished run is read by `syn/pnr_report.py` at the end
-of its log, which since commit c8317ba takes the slacks from the final netlist
-linked flat with its SPEF (`syn/pnr_timing.tcl`). The nvp_mac row was read on
-the hierarchical database, where the SPEF read leaves the nets between modules
-without their wires (see the known issues), so its setup slack is likely
-optimistic, and that run was not kept. For a run that was stopped, the
-figures are the flow's own from its global routing report or the metrics of
-its last finished stage, and they are no result. nvp_count was laid out at
-full size on an earlier tree, and its row is under "Measured results". Its
-RTL has not changed since the commit that recorded that row. nvp_trap's RTL
-changed on this tree (the horizon and the squash from flops), and its layout
-on this RTL (commit 5b919cd, 13,886 cells after global routing, +0.571 ns of
-setup slack there) was stopped in the first iteration of detailed routing with
+(nvp_perm), cb94bf2 (nvp_fma), 1c67292 (nvp_vrf), 22d721f (nvp_lsu),
+3dab444 (nvp_loop), 5e58402 (nvp_cmdq) or 8e0ffb3 (nvp_tcm), two at a time
+at four threads each, with nothing larger than one unit's tests beside them,
+except nvp_lsu, which ran alone at eight threads, and the detailed routing of
+nvp_tcm, which ran at eight threads beside nothing but the last reports of
+nvp_loop. For each of these units the RTL, `syn/nvp.sdc` and its settings in
+`syn/config.mk` are those of this tree, except where the row says that the
+RTL changed after it: nvp_perm (the squash drain). On this tree the RTL of
+nvp_loop differs from commit 3dab444, and that of nvp_tcm from commit
+8e0ffb3, only in comments. nvp_tcm's run took over the placement of a trial
+of its floorplan made with the same settings (`syn/bank_macros.tcl` places
+the macros of that trial again exactly), and went on from there.
+`syn/bank_macros.tcl` places the banks of nvp_vrf as before when
+`NVP_BANK_CHANNEL_ROWS` and `NVP_BANK_MIDDLE_GAP` are not set. A finished run
+is read by `syn/pnr_report.py` at the end of its log, which since commit
+c8317ba takes the slacks from the final netlist linked flat with its SPEF
+(`syn/pnr_timing.tcl`). The nvp_mac row was read on the hierarchical
+database, where the SPEF read leaves the nets between modules without their
+wires (see the known issues), so its setup slack is likely optimistic, and
+that run was not kept. For a run that was stopped, the figures are the
+flow's own from its global routing report or the metrics of its last
+finished stage, and they are no result. nvp_count was laid out at full size
+on an earlier tree, and its row is under "Measured results". Its RTL has not
+changed since the commit that recorded that row. nvp_trap's RTL changed on
+this tree (the horizon and the squash from flops), and its layout on this
+RTL (commit 5b919cd, 13,886 cells after global routing, +0.571 ns of setup
+slack there) was stopped in the first iteration of detailed routing with
 8,789 violations, to free the machine for CI.
 
 | Unit and size | Cells | Area | Utilization | Setup, slow / fast | Hold, slow / fast | DRC | Unrouted nets | State | Measured by |
@@ -148,9 +151,9 @@ setup slack there) was stopped in the first iteration of detailed routing with
 | nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | this tree, finished, passed on the second attempt, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic NVP_PARAMS="Lanes 2"` |
 | nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma NVP_PARAMS="Lanes 2"` |
 | nvp_issue, two lanes and eight registers | 41,789 before placement | | | +0.07 ns after global routing | | 28,851 after the first iteration | | this tree, global routing without overflow, stopped in the second iteration of detailed routing after 57 minutes of it, when the time set for layouts ran out | `make pnr UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"` |
-| nvp_cmdq, full size | 27,289 | 380,863 um2 | 53% | -0.006 / +4.534 ns | +0.435 / +0.099 ns | 0 | 0 | this tree (commit 15164bc), finished, failed on setup at the slow corner by 0.006 ns (after global routing the worst path was the same-cycle APB read from `paddr_i[3]` to `prdata_o[17]` in `u_regs`, at -0.089 ns). Detailed routing 35 minutes. On commit 0cb897e, before the clear of the open loop bodies at an ABORT, the unit passed with +0.178 ns | `make pnr UNIT=nvp_cmdq` |
+| nvp_cmdq, full size | 26,594 | 375,662 um2 | 53% | -0.077 / +4.491 ns | +0.455 / +0.125 ns | 0 | 0 | this tree (commit 5e58402), finished, failed on setup at the slow corner by 0.077 ns on the same-cycle APB read from `paddr_i[3]` to `prdata_o[20]` (known issues). After global routing the worst setup slack was +0.31 ns on the same kind of path. Detailed routing 71 minutes. The attempt before, on commit 15164bc with the read select as one chain, missed by 0.006 ns | `make pnr UNIT=nvp_cmdq` |
 | nvp_lsu, two lanes | 64,108 | 886,173 um2 | 51% | +0.813 / +4.996 ns | +0.360 / +0.055 ns | 0 | 0 | this tree (commit 22d721f), finished, passed, alone at eight threads (detailed routing 85 minutes, whole run 108 minutes). `syn/pnr_timing.tcl` reports 596 drivers without parasitics | `make pnr UNIT=nvp_lsu NVP_PARAMS="Lanes 2" JOBS=8` |
-| nvp_loop, full size | 52,083 | 915,669 um2 | 51% | +1.291 / +5.391 ns | +0.007 / +0.040 ns | 0 | 0 | commit cb94bf2, RTL before the FILLING and resume changes of this tree, finished, passed (detailed routing 86 minutes). Since then the loop buffer's enables pass through the RAM wrapper's new read enable port, with the same gates as before. The run on commit 15164bc stopped in its first global route on GRT-0183, a fault of the router (known issues) | `make pnr UNIT=nvp_loop` |
+| nvp_loop, full size | 51,537 | 909,845 um2 | 44% | +1.034 / +5.374 ns | -0.381 / -0.094 ns | 0 | 0 | this tree (commit 3dab444, 35% core utilization), finished, failed on hold at both corners: 20 data pins of the loop buffer macros at the slow corner and 15 at the fast corner, on paths from the unit's `fetch_uop_i` inputs through two gates (known issues). After global routing the flow's hold repair on the hierarchical database found 6 endpoints, repaired them, and left no hold violation. Detailed routing with the antenna repairs 119 minutes. The attempt before on this RTL (commit 15164bc, 40%) stopped in its first global route on GRT-0183, a fault of the router (known issues). On commit cb94bf2, before the FILLING and resume changes, the unit passed with +0.007 ns of hold | `make pnr UNIT=nvp_loop` |
 
 ## Features that work
 
@@ -254,7 +257,7 @@ registered outputs. The `make synth` and `make gate-reset` rows ran on commit
 | Induction of the read and write properties at two lanes, four registers, two groups and a window of four, one task per property | 145 of 145 tasks proved for every depth (48 with traps tied off, 49 with interrupts, HALT, unit faults, squashes and resumes free, 48 with ABORT as well), among them `ReadAfterWrite`, `WriteInOrder`, `RequestWritten`, `WriteOnce`, `WriteOwnGroup` and `WriteBehindHorizon` and the auxiliary invariants they rest on, with `InvariantBankWrite` for writes held in the register file's bank registers; 642 s at four tasks at a time | the first two invariants of the requirements proved with two lanes and four registers | `make formal-induction FORMAL_JOBS=4` |
 | Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on commit 15164bc | 950,112 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,501 (250,000), nvp_mac 150,894 (160,000), nvp_fma 139,425 (150,000), nvp_lsu 109,075 (120,000), nvp_perm 69,918 (90,000), nvp_vrf 93,708 and 32 macros (70,000, over, see the known issues), nvp_issue 51,748 (70,000), nvp_tcm 50,169 and 32 macros, nvp_loop 34,996 and 3 macros, nvp_cmdq 17,966, nvp_trap 11,930 and nvp_count 3,723 (118,784 together, 120,000), 59 in the top level and reset synchronizer | every unit within its budget | `make synth` |
 | Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on commit 15164bc | +3.423 ns, from `paddr_i[5]` to `prdata_o[7]` (the APB read, a same-cycle path the specification allows), after gain buffering and with no wires | 0 ns or more | `make synth` |
-| Paths between units, for each of the 88 ordered pairs that a path connects, before placement at the slow corner, on commit 15164bc: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | every pair passes, the tightest nvp_cmdq to nvp_issue (+0.028 ns, four hops), then nvp_vrf to nvp_issue (+0.577 ns, four hops), nvp_issue to nvp_cmdq (+1.541 ns, four hops) and nvp_cordic to nvp_issue (+1.831 ns). The paths from nvp_trap's horizon start at its flops (`u_commit/horizon_o`), nvp_trap to nvp_fma keeping +2.798 ns, and nvp_trap to nvp_loop, which now also carries the trap record's element into the resume compare, keeps +5.852 ns | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` |
+| Paths between units, for each of the 88 ordered pairs that a path connects, before placement at the slow corner, on commit 15164bc: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | every pair passes, the tightest nvp_cmdq to nvp_issue (+0.028 ns, four hops), then nvp_vrf to nvp_issue (+0.577 ns, four hops), nvp_issue to nvp_cmdq (+1.541 ns, four hops) and nvp_cordic to nvp_issue (+1.831 ns). The paths from nvp_trap's horizon start at its flops (`u_commit/horizon_o`), nvp_trap to nvp_fma keeping +2.798 ns, and nvp_trap to nvp_loop, which carries the trap record's element into the resume compare, keeps +5.852 ns | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` |
 | Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (830 of 836) and 99.2% of branches (1,153 of 1,162); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/100%, nvp_vrf 100/100%, packages 100/92.9%; all 112 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
 | Layout of nvp_count alone at 64 MHz (earlier tree) | 4,588 cells, 58,302 um2 at 49% utilization; setup +7.23 ns slow and +9.78 ns fast, hold +0.53 ns slow and +0.11 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_count` |
 | Layout of nvp_trap alone at 64 MHz (earlier tree) | 13,088 cells, 163,174 um2 at 47% utilization; setup +2.241 ns slow and +6.209 ns fast, hold +0.381 ns slow and +0.102 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_trap` |
@@ -276,26 +279,45 @@ built yet, or a weakness that is known.
   RTL) were stopped in detailed routing without a result. nvp_perm's row
   (passed) is from RTL before the longer squash drain of this tree (four
   cycles in place of three), and it has not been laid out again. nvp_cmdq
-  (full size) on commit 15164bc finished with 0 DRC errors but missed setup
-  at the slow corner by 0.006 ns. After global routing its worst path was
-  the same-cycle APB read from `paddr_i[3]` to `prdata_o[17]` in `u_regs`
-  (-0.089 ns), which this tree did not change, and the same unit passed with
-  +0.178 ns on commit 0cb897e. The input delay of that path counts from the
-  clock pin of the unit's first flop by name, which is now a decode flop
-  (`u_decode/outer_used_q[0]`, 1.0 ns of clock latency), so the budget moves
-  with the clock tree. The final report gives the slack but not the path.
-  nvp_loop and nvp_tcm have no layout result on this tree. nvp_loop on commit 15164bc
-  stopped in its first global route on GRT-0183 (heap underflow during 3D
-  maze routing), a fault of the OpenROAD global router that its project
-  has reported ("Underflow error after antenna repair") and mended after the
-  version here ("grt: recover edge instead of failing on maze3D"). It was
-  not run again. nvp_tcm
-  was not laid out on this tree. nvp_loop's hold slack at the slow corner in
-  its row is +0.007 ns, inside the flow's 0.2 ns repair margin. Detailed
-  routing is the long stage: at four threads, two layouts at a time, it took
-  51 minutes for nvp_fma, 52 for nvp_cordic, 53 for nvp_vrf (and 43 more for
-  the routes after the hold repair and the antenna repairs) and 86 for
-  nvp_loop, and 85 minutes for nvp_lsu alone at eight threads.
+  and nvp_loop each had two attempts on the RTL of this tree, and neither
+  passed. nvp_tcm had one, after two on earlier RTL, and none finished.
+  Detailed routing is the long stage: at four threads, two
+  layouts at a time, it took 51 minutes for nvp_fma, 52 for nvp_cordic, 53
+  for nvp_vrf (and 43 more for the routes after the hold repair and the
+  antenna repairs), 71 for nvp_cmdq and 119 for nvp_loop with their antenna
+  repairs, and 85 minutes for nvp_lsu alone at eight threads.
+- Layout of nvp_cmdq misses setup at the slow corner by 0.077 ns (commit
+  5e58402), on the same-cycle APB read from `paddr_i[3]` to `prdata_o[20]`,
+  which the specification allows 7.8 ns between the port budgets. Before
+  placement the path takes 2.35 ns (OpenSTA on the unit's netlist at the
+  slow corner). After routing it takes 7.6 ns: two hold delay cells (1.43 ns)
+  sit on the last gates of the read select, which the short paths from
+  `psel_i` and `pwrite_i` to `prdata_o` share, because the hold repair meets
+  the 0.2 ns minimum port delays there, and a NOR3 drives a long wire with a
+  1.9 ns slew (1.63 ns). The best figure is -0.006 ns, on commit 15164bc with
+  the read select as one chain of selects, where the same path failed. Not
+  tried: gating PRDATA with PSEL and PWRITE ahead of the select tree, so that
+  the hold cells of the short paths stay off the long one, and placing the
+  APB ports together.
+- Layout of nvp_loop misses hold (commit 3dab444): -0.381 ns at the slow
+  corner on 20 data pins of the loop buffer macros, and -0.094 ns at the
+  fast corner on 15. The paths come from the unit's `fetch_uop_i` inputs
+  (0.2 ns of minimum input delay) through two gates to `A_DIN`, whose hold
+  time is 0.78 ns at the slow corner, and the macros' clock arrives 0.2 ns
+  after the reference flop's. The flow's hold repair after global routing
+  times the hierarchical database, where these nets between the unit's top
+  level and `u_buffer` lack their wires, and it ended with no violation,
+  so it did not see the paths as the flat timing of the final netlist does.
+  That this explains the whole difference is likely but was not checked.
+  Setup passes with +1.034 ns. The attempt before on the same RTL, at the
+  40% core utilization of the other units, stopped in its first global route
+  on GRT-0183 (heap underflow during 3D maze routing), a fault of the
+  OpenROAD global router that its project has reported ("Underflow error
+  after antenna repair") and mended after the version here ("grt: recover
+  edge instead of failing on maze3D"), so nvp_loop is now laid out at 35%.
+  The best figure on this RTL is that of the run above. Not tried: the flat
+  database for the hold repair (`OPENROAD_HIERARCHICAL` off), or the loop
+  buffer's write data from a flop stage, as in nvp_tcm.
 - Layout of nvp_vrf on commit 1c67292: the worst hold path at the fast corner
   runs from the read word register `rd_word_q[17]` through two hold cells to
   `A_ADDR[5]` of a bank macro, which asks for 0.478 ns of hold, with the SDC's
@@ -348,10 +370,8 @@ built yet, or a weakness that is known.
   select lines are flops, which `make elab` checks (the read and write
   enables have flops of their own, and the write data and strobes of a bank
   are one parallel select over the ring entries of the AXI write buffer, with
-  the core's word as default). `make synth UNIT=nvp_tcm` counted 50,240 cells
-  (3,050 flops) against 44,402 before, 6.3% more standard-cell area, and
-  50,072 cells on this tree, and the
-  whole-design count of the unit group is under "Measured results". The
+  the core's word as default). `make synth UNIT=nvp_tcm` counts 50,072 cells
+  (3,050 flops) on this tree, and the whole-design count of the unit group is under "Measured results". The
   parallel select matches simulation only while the entry mask is one-hot,
   which only the simulation assertion `OneEntryPerBank` checks, and formal
   does not cover nvp_tcm. `make elab` checks that the delay and BIST pins are
@@ -360,22 +380,18 @@ built yet, or a weakness that is known.
   write flag as before. After global routing of the second nvp_tcm attempt
   no slew violation was left in the AXI slave, but whether all 16 copies of
   the slot select flop survived was not checked.
-- nvp_tcm and the reset: only A_MEN of a TCM macro takes the asynchronous
-  clear. The flops of its address, data, mask, write and read pins and the
-  slot select in front of them have no reset, and each loads in every cycle
-  or with its enable. This holds the pins only while the reset tree's skew at
-  the assertion is well under a clock period, so that every A_MEN is low by
-  the second edge after the reset starts. The SDC cuts the assertion of
-  `rst_ni`, and no tool checks that skew. An A_MEN that falls inside the
-  macro's setup and hold window can still disturb the access in flight at its
-  own row, and the datasheet does not say whether other bytes of that word
-  can change. `make elab` checks the pins, and unit-tcm checks in zero-delay
-  simulation that one reset in mid-traffic per run leaves them alone. In a
-  four-state simulation these flops are X from power-up until first loaded.
+- nvp_tcm and the reset: the reset rule of the TCM macro pins
+  (`doc/tcm.rst`, "Reset") holds only while the reset tree's skew at the
+  assertion is well under a clock period, which no tool checks, and the
+  datasheet does not say what an A_MEN that falls inside the macro's setup
+  and hold window does to the word at its row. unit-tcm checks the pins in
+  zero-delay simulation at one reset in mid-traffic per run. In a four-state
+  simulation the pin flops without reset are X from power-up until first
+  loaded.
 - nvp_loop registers the compare of a resume element with VL (`past_vl_q`),
-  so it trails VL by a cycle after a restore or a MODE write. That is safe
-  because both leave the dispatch stage empty in that cycle, which only the
-  simulation assertion `PastVlCurrent` checks. That a dispatch has a group
+  so it trails VL by a cycle. That is safe because only a resume makes the
+  dispatch use it and the restore leaves the dispatch stage empty in that
+  cycle, which only the simulation assertion `PastVlCurrent` checks. That a dispatch has a group
   to issue exactly when it has an element below VL is asserted in nvp_loop
   (`WorkHasLane`), and no receiving unit checks that an issued group carries
   a lane.
