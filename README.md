@@ -147,7 +147,7 @@ slack there) was stopped in the first iteration of detailed routing with
 | nvp_mac, two lanes | 47,984 | 606,499 um2 | 48% | +4.516 / +7.005 ns | +0.379 / +0.100 ns | 0 | 0 | this tree, finished, passed, slacks read on the hierarchical database | `make pnr UNIT=nvp_mac NVP_PARAMS="Lanes 2"` |
 | nvp_perm, two lanes | 19,773 | 247,283 um2 | 48% | +3.156 / +6.110 ns | +0.374 / +0.150 ns | 0 | 0 | commit 0cb897e, RTL before the four-cycle squash drain of this tree, finished, passed | `make pnr UNIT=nvp_perm NVP_PARAMS="Lanes 2"` |
 | nvp_vrf, two lanes | 51,534 | 1,105,145 um2 | 50% | +1.782 / +5.229 ns | +0.062 / -0.302 ns | 0 | 0 | this tree (commit 1c67292), with the bank registers, finished, failed on hold at the fast corner. The hold repair after routing (`syn/route_hold.tcl`) found -0.117 ns on the hierarchical database, repaired it to +0.102 ns and routed again, but the flat timing of the final netlist finds -0.302 ns at `A_ADDR` of a bank macro (known issues). Route stage 96 minutes | `make pnr UNIT=nvp_vrf NVP_PARAMS="Lanes 2"` |
-| nvp_tcm, full size | 61,718 after global routing | | | +1.129 ns after global routing | | 67,031 after the second iteration | | commit 768d436, RTL before the macro pins without reset, the two macros of each bank facing each other across a channel of 32 rows, stopped in the third iteration of detailed routing after 60 minutes of it, to free the machine for CI. The first attempt on this tree's bank registers, with the banks back to back, stopped in global routing, where three hold buffers at macro pins could not be placed (known issues) | `make pnr UNIT=nvp_tcm` |
+| nvp_tcm, full size | 60,976 after global routing | | 36% after global routing | +1.61 ns after global routing | no violation after global routing | 64,925 at 60% of the second iteration | | this tree (commit 8e0ffb3), the left and right halves of the bank columns 900 um apart, 35% core utilization and 0.40 placement density; global routing without overflow; detailed routing at eight threads went to 77,291 violations after its first iteration and was stopped 30 minutes in, during its second, to free the machine for CI (known issues) | `make pnr UNIT=nvp_tcm` |
 | nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | this tree, finished, passed on the second attempt, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic NVP_PARAMS="Lanes 2"` |
 | nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma NVP_PARAMS="Lanes 2"` |
 | nvp_issue, two lanes and eight registers | 41,789 before placement | | | +0.07 ns after global routing | | 28,851 after the first iteration | | this tree, global routing without overflow, stopped in the second iteration of detailed routing after 57 minutes of it, when the time set for layouts ran out | `make pnr UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"` |
@@ -334,29 +334,32 @@ built yet, or a weakness that is known.
   the final netlist does not hold, and `syn/pnr_timing.tcl` reports 1,431
   drivers without parasitics, which was not checked against the unit's input
   ports.
-- Layout of nvp_tcm: two attempts on this tree's bank registers. In the
+- Layout of nvp_tcm: no attempt has finished. Two attempts on the RTL
+  before the macro pins lost their reset failed on the floorplan. In the
   first, with the banks in columns of back-to-back pairs, the hold repair
   after global routing could not place three hold buffers at the macro pins
   of banks 4 and 12 (DPL-0036), because the 21 rows between two facing pin
   rows of different banks had filled. In the second the two macros of each
   bank face each other across a channel of 32 rows, with a 10 um halo
   (`NVP_BANK_CHANNEL_ROWS` and `MACRO_PLACE_HALO` in `syn/config.mk`).
-  Global routing had no overflow and +1.129 ns of setup slack, and detailed
-  routing went from 96,940 violations after its first iteration to 67,031
-  after its second, when it was stopped. `make pnr-drc` on the report of the
-  second iteration places 19,174 of the 20,018 violations it holds (a report
-  keeps at most 10,000 of one type, so this is a sample) in the 375 um gap
-  between the second and third column of banks, where the placer put 73% of
-  the unit's 655,018 um2 of cells, at 36% density on average. They are
-  nearly all Metal2 shorts and spacing errors. The channels between facing pin
-  rows have 1 to 283 each, the power grid 445 and the macro pins 63. The next
-  floorplan is a wider middle gap (about 900 um) and a lower placement density
-  (about 0.40), neither of which has run. After global routing the second
-  attempt had 23 max slew violations in place of the 57 of the earlier layout,
-  none in the AXI slave: 14 at macro clock pins (up to 0.51 ns against
-  0.38 ns, on the leaves of the clock tree) and 9 at macro data pins (0.73 ns
-  against 0.60 ns at `A_DIN[2]` of bank 9). The flow repairs them no further
-  before detailed routing.
+  Detailed routing went from 96,940 violations after its first iteration to
+  67,031 after its second, when it was stopped, and `make pnr-drc` placed
+  nearly all of those it sampled (Metal2 shorts and spacing errors) in the
+  375 um gap between the second and third columns of banks, where the placer
+  had put 73% of the cells at 36% density on average. The attempt on this
+  tree stands the halves of the columns 900 um apart
+  (`NVP_BANK_MIDDLE_GAP`), with 35% core utilization and 0.40 placement
+  density. There the middle gap holds 81% of the 584,816 um2 of placed cells
+  at 14% density on average, but they gather between y = 1,000 and
+  2,500 um of the 3,784 um core, where bands of 500 um average 19% to 30%
+  and the densest 50 um bins reach 47%. Global routing had no overflow,
+  +1.61 ns of setup slack, no hold violation and 51 max slew violations.
+  Detailed routing went to 77,291 violations after its first iteration and
+  64,925 at 60% of its second, about as many as before, when it was stopped.
+  No DRC report was written by then, so where they lie is not known. The
+  best figures are these. Not tried: spreading the AXI slave and the unit's
+  own logic along the whole middle gap (a placement region or a lower
+  density there), and the detailed routing to its end.
 - nvp_vrf is over its cell budget: `make synth UNIT=nvp_vrf` counts 93,777
   cells (13,025 flops) against 70,000, where it had 66,700 before the bank
   registers. The bank registers add 1,112 flops, and the third collector
