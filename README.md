@@ -85,16 +85,16 @@ make gate-count-verilator # nvp_count's netlist in lockstep with its RTL in Veri
 `bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
 `build/venv`) and runs lint, elab, mutants, formal, test and coverage, printing
 the time of each. On eight cores, with no layout beside it but the
-whole-design `make synth`, the run on a clean clone of commit 15164bc took
-about 46 minutes: lint 68 s, elab 89 s, mutants 639 s, formal 208 s (eight
-tasks and the harness run at two and at 16 window slots), test 1,580 s and
-coverage 3 s. The EDA tools (Verilator 5.052,
+whole-design `make synth`, the run on a clean clone of commit acb482b took
+about 68 minutes: lint 110 s, elab 135 s, mutants 986 s, formal 325 s (eight
+tasks and the harness run at two and at 16 window slots), test 2,484 s and
+coverage 5 s. The EDA tools (Verilator 5.052,
 slang, Yosys with read_slang, eqy, SymbiYosys) are taken from the machine. `make coverage` reads
 the coverage files that `make test` leaves, so it runs after it. `make synth`,
 `make pnr` and the gate-level targets need the OpenROAD flow in `$FLOW_HOME`
 and the PDK in `$PDK_ROOT`, and the gate-level targets the netlist that `make
-synth` writes. The whole-design `make synth` took about 40 minutes on commit
-15164bc, beside a CI run. A unit alone takes seconds to minutes.
+synth` writes. The whole-design `make synth` took about 58 minutes on commit
+acb482b, beside a CI run. A unit alone takes seconds to minutes.
 
 Layout runs unit by unit, because the design (about 920,000 cells) is far
 past the 40,000 cells up to which one layout run is practical here. nvp_count
@@ -204,19 +204,23 @@ slack there) was stopped in the first iteration of detailed routing with
 
 The test totals, the MAC utilization, trap point and trap entry rows and the
 rows of `make mutants`, `make formal` and `make coverage` are read from the
-logs of one CI run, `bash .ci/run` on a clean clone of commit 15164bc, which
-has this tree's RTL and testbench (lint 68 s, elab 89 s, mutants 639 s,
-formal 208 s, test 1,580 s, with `make synth` running beside it). Later
-commits changed the README only. The accuracy rows of the FIR, biquad,
-equalizer and FFT were read from the same run and are unchanged. The other
+logs of one CI run, `bash .ci/run` on a clean clone of commit 15164bc, and
+the test totals, mutants and coverage rows again from the run on commit
+acb482b, which has this tree's RTL and testbench (with `make synth` running
+beside it). Later commits changed the README only. Between the two commits
+the RTL changed in the read select of `nvp_cmdq_regs`, which a one-off Yosys
+equivalence check proved equal to the one before, and in comments, and two top-level cases were
+added, so the figures of the other rows were not read again from the second
+run, whose cases all passed. The accuracy rows of the FIR, biquad,
+equalizer and FFT were read from the run on commit 15164bc. The other
 rows of `make test` keep their figures from the CI run on commit 766383b,
 before the bank registers of nvp_vrf and nvp_tcm, nvp_perm's drain changes,
 nvp_trap's registered outputs and the checks added since. Their cases passed
-in the run on commit 15164bc, and each fails when its target is missed, but
+in the runs on commits 15164bc and acb482b, and each fails when its target is missed, but
 their figures were not read again. The `make formal-induction` row ran
 outside CI on the RTL and harness of commit 1c67292, before nvp_trap's
-registered outputs. The `make synth` and `make gate-reset` rows ran on commit
-15164bc. Rows from an earlier tree say so.
+registered outputs. The `make synth` rows ran on commit acb482b and the
+`make gate-reset` row on commit 15164bc. Rows from an earlier tree say so.
 
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
@@ -251,14 +255,14 @@ registered outputs. The `make synth` and `make gate-reset` rows ran on commit
 | AXI4 and core writes on words written by several of each, with AXI reads and core loads beside them | 11,338 AXI-read words (6,200 beside a store not yet seen to land, 2,522 bounded by an earlier read, 272 old and 257 new values beside an AXI write in flight), 1,536 loaded elements, 294 words with at least two core stores and two AXI beats (108 ending with AXI bytes over the last store), each within the outcomes the specification allows | no other outcome | `make test` (axi_core_words_4 to _6) |
 | AXI4 writes abandoned by reset | 12 resets with a write burst past its first beat; every byte outside the abandoned beats intact over AXI and in the RAM arrays; of 9,436 bytes under abandoned beats, 4,483 strobed bytes kept their old value, 2,621 held a taken beat's value, none another value, and the 2,332 strobe-low bytes were unchanged | as the specification states | `make test` (axi_reset_bytes) |
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,762 elements, no mismatch | bit-exact | `make test` (unit-fma) |
-| Unit, top-level, model and accuracy tests | 155 passed, 0 failed, no known failures | all pass | `make test` |
+| Unit, top-level, model and accuracy tests | 157 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Bounded formal checks of the harness (issue, register file and trap at two lanes, four registers, two groups and a window of two slots) | tag order proved for every depth by abc pdr; read order and writes at depth 11, squash and abort at 12, element and group order at 16, the invariants that tie units and collectors to the records at 10; covers reached at a depth of 12: a full window, a squash and a bank shared by two units at step 4, a dispatch after a resume at step 7, a chain at step 9, a tag wrap at step 10; the same properties and `RequestWritten` in 200,000 random cycles in Verilator at the window of two slots (30,903 dispatches, 2,414 squashes) and, simulated but not proved, at the shipped window of 16 (60,594 dispatches, 2,265 squashes, 2,135 resumes and 105 restarts after an abort, every cover hit) | every task proved to its depth, every cover reached | `make formal`, and `make formal-sim` for the window of 16 |
 | Induction of the read and write properties at two lanes, four registers, two groups and a window of four, one task per property | 145 of 145 tasks proved for every depth (48 with traps tied off, 49 with interrupts, HALT, unit faults, squashes and resumes free, 48 with ABORT as well), among them `ReadAfterWrite`, `WriteInOrder`, `RequestWritten`, `WriteOnce`, `WriteOwnGroup` and `WriteBehindHorizon` and the auxiliary invariants they rest on, with `InvariantBankWrite` for writes held in the register file's bank registers; 642 s at four tasks at a time | the first two invariants of the requirements proved with two lanes and four registers | `make formal-induction FORMAL_JOBS=4` |
-| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on commit 15164bc | 950,112 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,501 (250,000), nvp_mac 150,894 (160,000), nvp_fma 139,425 (150,000), nvp_lsu 109,075 (120,000), nvp_perm 69,918 (90,000), nvp_vrf 93,708 and 32 macros (70,000, over, see the known issues), nvp_issue 51,748 (70,000), nvp_tcm 50,169 and 32 macros, nvp_loop 34,996 and 3 macros, nvp_cmdq 17,966, nvp_trap 11,930 and nvp_count 3,723 (118,784 together, 120,000), 59 in the top level and reset synchronizer | every unit within its budget | `make synth` |
-| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on commit 15164bc | +3.423 ns, from `paddr_i[5]` to `prdata_o[7]` (the APB read, a same-cycle path the specification allows), after gain buffering and with no wires | 0 ns or more | `make synth` |
-| Paths between units, for each of the 88 ordered pairs that a path connects, before placement at the slow corner, on commit 15164bc: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | every pair passes, the tightest nvp_cmdq to nvp_issue (+0.028 ns, four hops), then nvp_vrf to nvp_issue (+0.577 ns, four hops), nvp_issue to nvp_cmdq (+1.541 ns, four hops) and nvp_cordic to nvp_issue (+1.831 ns). The paths from nvp_trap's horizon start at its flops (`u_commit/horizon_o`), nvp_trap to nvp_fma keeping +2.798 ns, and nvp_trap to nvp_loop, which carries the trap record's element into the resume compare, keeps +5.852 ns | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` |
-| Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (830 of 836) and 99.2% of branches (1,153 of 1,162); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/100%, nvp_vrf 100/100%, packages 100/92.9%; all 112 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
+| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on commit acb482b | 950,105 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,501 (250,000), nvp_mac 150,894 (160,000), nvp_fma 139,425 (150,000), nvp_lsu 109,075 (120,000), nvp_perm 69,918 (90,000), nvp_vrf 93,708 and 32 macros (70,000, over, see the known issues), nvp_issue 51,748 (70,000), nvp_tcm 50,169 and 32 macros, nvp_loop 34,996 and 3 macros, nvp_cmdq 17,786, nvp_trap 12,103 and nvp_count 3,723 (118,777 together, 120,000), 59 in the top level and reset synchronizer | every unit within its budget | `make synth` |
+| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on commit acb482b | +4.086 ns, from `u_pre/elem_o[12]` to `g_iter[0].u_iter/x_o[36]` in a rotator of nvp_cordic, after gain buffering and with no wires | 0 ns or more | `make synth` |
+| Paths between units, for each of the 88 ordered pairs that a path connects, before placement at the slow corner, on commit acb482b: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | every pair passes, the tightest nvp_cmdq to nvp_issue (+0.028 ns, four hops), then nvp_vrf to nvp_issue (+0.577 ns, four hops), nvp_issue to nvp_trap (+1.471 ns, four hops) and nvp_issue to nvp_cmdq (+1.531 ns, four hops). The paths from nvp_trap's horizon start at its flops (`u_commit/horizon_o`) | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` |
+| Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (835 of 841) and 99.2% of branches (1,151 of 1,160); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/100%, nvp_vrf 100/100%, packages 100/92.9%; all 112 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
 | Layout of nvp_count alone at 64 MHz (earlier tree) | 4,588 cells, 58,302 um2 at 49% utilization; setup +7.23 ns slow and +9.78 ns fast, hold +0.53 ns slow and +0.11 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_count` |
 | Layout of nvp_trap alone at 64 MHz (earlier tree) | 13,088 cells, 163,174 um2 at 47% utilization; setup +2.241 ns slow and +6.209 ns fast, hold +0.381 ns slow and +0.102 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_trap` |
 | Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on commit 15164bc) | every control output low during reset and known after it, 38 cycles; the netlist compiles in 75 s at 9.3 GB and runs in 68 s at 3.3 GB | every control output known | `make gate-reset` |
@@ -677,4 +681,4 @@ built yet, or a weakness that is known.
   enabled, so the specification contradicts itself there. A detection still
   pending when an interrupt, halt or abort trap is taken is dropped without a
   check, and a clear report for a tag the testbench does not hold is ignored.
-- CI took about 46 minutes on commit 15164bc (its stages 2,587 s, with `make synth` beside it), against the ten minutes it aims at.
+- CI took about 68 minutes on commit acb482b (its stages 4,045 s, with `make synth` beside it), against the ten minutes it aims at.
