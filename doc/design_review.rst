@@ -112,7 +112,7 @@ results".
    * - 3-2
      - Medium
      - A reset of the unit alone while a W beat waits strands the master, which must keep the beat. After the reset the held beat becomes the first beat of the next burst
-     - The specification now allows a reset of the unit alone only while the AXI port is idle, and asks for the DMA master to be reset with the unit in mid-traffic
+     - The specification allows a reset of the unit alone only while the AXI port is idle, and asks for the DMA master to be reset with the unit in mid-traffic
      - ``axi_reset`` (its master drops its bursts as a master reset with the unit would); ``axi_reset_idle`` (six resets of the unit alone at an idle port, the bytes written before each read back unchanged after it)
    * - 3-3
      - Low
@@ -127,7 +127,7 @@ results".
    * - 3-5
      - Low
      - The AWREADY rule did not say whether a WLAST in the same cycle counts, and "exactly" clashed with reset, where every ready is low
-     - The handshake rules now count bursts at the start of a cycle, after the handshakes of the edge that begins it, and the ready rules hold apart from reset, whose edges the specification's "Reset" section gives
+     - The handshake rules count bursts at the start of a cycle, after the handshakes of the edge that begins it, and the ready rules hold apart from reset, whose edges the specification's "Reset" section gives
      - ``unit-tcm`` (the AWREADY rule in every cycle, and no ready in the cycle after the edge at which the reset ends)
    * - 3-6
      - Low
@@ -137,7 +137,7 @@ results".
    * - 3-7
      - Low
      - The synchronized reset fed gates besides flop clears: the ready outputs and the bank enables of the AXI slot were ANDed with ``rst_ni``. "Port timing" times that net only to the asynchronous clears, so its paths through the gates to the ports and the macro enables went untimed
-     - The ready flops and the plan flops, which the reset clears, keep the ports and the bank enables low in reset. The reset net of nvp_tcm reaches flop clears only. AWREADY and ARREADY set at the first edge after the reset ends, and the first AW and AR handshakes complete at the edge after that, as the specification's "Reset" section gives
+     - The ready flops and the plan's enable flops, which the reset clears, keep the ports and the bank enables low in reset. The reset net of nvp_tcm reaches flop clears only. AWREADY and ARREADY set at the first edge after the reset ends, and the first AW and AR handshakes complete at the edge after that, as the specification's "Reset" section gives
      - ``unit-tcm`` (no handshake at the first edge after the reset ends, AW and AR at the second, W at the third; assertions ``NoReadyInReset`` and ``NoBankInReset``)
    * - 4-1
      - Medium

@@ -1339,8 +1339,7 @@ and write bursts in progress together share the 16 bank accesses of each AXI
 slot, and when both need one bank the two take turns slot by slot, so in the
 steady state each still moves at least one beat every two cycles.
 
-Reset. While the internal reset is asserted every AXI ready and valid output is
-low. A reset abandons every open burst, including those whose address was
+Reset. A reset abandons every open burst, including those whose address was
 accepted but whose data has not started: no further R or B beat comes for any
 of them. A byte that an abandoned write burst would write with its strobe set
 holds either its value from before the burst or the value of a beat for it that
@@ -1348,10 +1347,8 @@ was taken before the reset, and every other byte is unchanged. The AXI4
 protocol does not let a master withdraw a transfer it has offered, so the
 unit's reset may be asserted alone only while the port is idle (no burst open
 and no valid high). In mid-traffic the DMA master must be reset together with
-the unit. The first address handshakes after a reset complete at the edge
-given under "Reset" below. The internal reset clears the WREADY flop as well,
-but WREADY rises only after an AW handshake, so the first W beat after a
-reset can be taken at edge 5 at the earliest.
+the unit. The first handshakes after a reset complete at the edges given
+under "Reset" below.
 
 Register map
 ------------
@@ -1534,8 +1531,9 @@ While ``rst_ni`` is low, and until the synchronizer releases the internal
 reset two rising clock edges after ``rst_ni`` rises, ``cmd_ready_o``,
 ``pready_o``, ``res_valid_o``, ``irq_o`` and every AXI ready and valid output
 are low. Reset discards every queued command and result and returns all
-control state to its reset value. The contents of registers, accumulators,
-the loop buffer and the TCM are not reset.
+control state to its reset value. What it leaves in the registers, the
+accumulators, the loop buffer and the TCM is given under "Architectural
+state".
 
 Every ready output comes from a flop that the internal reset clears.
 ``s_axi_wready_o`` waits for an AW handshake (see "AXI4 slave"), and the other
@@ -1544,5 +1542,5 @@ rising edges of ``clk_i`` from the first one at which the synchronizer sees
 ``rst_ni`` high, the internal reset ends at edge 2, ``cmd_ready_o``,
 ``pready_o``, ``s_axi_awready_o`` and ``s_axi_arready_o`` rise after edge 3,
 and the first command transfer, the first APB access phase and the first AW
-and AR handshakes complete at edge 4. No transfer completes at an earlier
-edge.
+and AR handshakes complete at edge 4, and the first W beat at edge 5. No
+transfer completes at an earlier edge.

@@ -297,12 +297,11 @@ while the first plans catch only a few one-beat bursts.
 Reset
 -----
 
-The internal reset reaches only the asynchronous clears of the slave's
+The internal reset reaches only the asynchronous clears of the unit's
 flops, and no gate. Every ready output is a flop that the reset clears.
-AWREADY and ARREADY set at the first edge after the reset ends, so the first
-AW and AR handshakes complete at the edge after that (edge 4 in the count of
-the specification's "Reset" section). WREADY sets at the edge of the first AW
-handshake at the earliest, which puts the first W beat at edge 5.
+AWREADY and ARREADY set at the first edge after the reset ends, and WREADY
+at the edge of the first AW handshake at the earliest, which gives the edges
+of the first handshakes in the specification's "Reset" section.
 
 The assertion of the reset is not timed. At the top level the SDC cuts
 ``rst_ni``, and recovery and removal cover only the release of the
@@ -314,7 +313,7 @@ to a wrong row. The rule is therefore that the assertion of the reset may
 change only A_MEN of a macro. No other input pin, and no select in front of
 one, takes the reset, so each can change only at a clock edge. The register
 file and the loop buffer are outside this rule, because the specification
-leaves their contents unknown after a reset.
+gives no promise for their contents over a reset.
 
 Of the flops in front of the macro pins, only the enables take the
 asynchronous clear:
@@ -362,7 +361,7 @@ its first clock and the top-level harness gives one clock edge in reset
 before anything else. A bank write that random flops make at such a first
 edge lands in memory whose contents are undefined after power-up anyway. A
 reset drops every open burst, the one in ``next_q`` and those in the
-response queue included, and the master has to be reset with the unit.
+response queue included.
 
 Checks
 ------
@@ -398,8 +397,8 @@ as its own top, with the macros as black boxes from their liberty files, and
 fails when any input port but ``clk_i`` reaches an input pin of a macro
 through gates alone, following the cone from the inputs through gates and
 asynchronous memory read ports up to flops and macros. A copy of the tree
-outside the repository whose macro address came from ``core_row_i`` again
-made this check fail on all 32 macros.
+outside the repository whose macro address came from ``core_row_i`` made
+this check fail on all 32 macros.
 
 A second check walks back from the same pins to the flops. It fails when
 that cone holds a cell other than a multiplexer or a flop, when a
@@ -408,10 +407,7 @@ in the cone, when A_CLK is not ``clk_i`` or when A_DLY or a BIST pin is not a
 constant. Before it runs, a multiplexer with a constant 0 or 1 input is
 turned into the AND or OR gate it stands for, so that such a gate fails as
 well. Only two-input multiplexers are rewritten, so the A_BM select keeps
-its constant default of all ones and passes. On the tree before the read and
-write bits got their flops, the first test found 320 other cells (the AND
-and NOT gates of A_WEN and A_REN in ``nvp_ram_1p`` and the OR gates of the
-entry select).
+its constant default of all ones and passes.
 Copies of the tree outside the repository, each with one fault, failed as
 listed below, and a copy without a fault passed.
 
@@ -433,10 +429,10 @@ A_CLK is ``clk_i``              A_CLK as ``clk_i && en_i``
 =============================== =============================================
 
 A third check covers the reset rule. It takes the cone back from every macro
-input pin but A_CLK and A_MEN, stopping at flops and macros as before, and
-fails when the cone holds a flop with an asynchronous clear, set or load (a
-``$adff``, ``$aldff`` or ``$dffsr`` cell of any variant). It also requires
-such flops in the cone of A_MEN, so that it cannot pass on an empty
+input pin but A_CLK and A_MEN, stopping at flops and macros like the other
+two, and fails when the cone holds a flop with an asynchronous clear, set or
+load (a ``$adff``, ``$aldff`` or ``$dffsr`` cell of any variant). It also
+requires such flops in the cone of A_MEN, so that it cannot pass on an empty
 selection. A clear on the slot select, the core stage's pin flops,
 ``read_en_q``, ``write_en_q``, ``row_q``, ``entry_q`` or the write ring makes
 it fail and lists the flop.
@@ -453,11 +449,12 @@ core write and an AXI write to one word, and the measured rates above. A
 pipelined part sends random bursts with the addresses running ahead of the
 data and responses, checks the handshake rules of the specification at every
 cycle, and reaches ten open bursts in each direction. The reset case hits a
-read and a write burst in the middle, with one more write and two more reads
-accepted behind them, holds AW, W and AR through the reset and checks that
+read and a write burst in the middle, each with one more burst accepted
+behind it, holds AW, W and AR through the reset and checks that
 nothing is taken at the first edge after it, that AW and AR are taken at the
-second and that W is taken at the third. When that reset falls, every macro
-must have A_MEN low and its other input pins at the values they had before.
+second and that W is taken at the third. When ``rst_ni`` falls, every macro
+must have A_MEN low and its other input pins at the values of the last clock
+edge.
 INCR bursts that
 carry out of bit 31 come both as directed cases (two 8-byte beats and four
 4-byte beats at 0xFFFFFFF8, sixteen 1-byte beats at 0xFFFFFFFA, 256 8-byte

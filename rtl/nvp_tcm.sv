@@ -181,7 +181,7 @@ module nvp_tcm
     // into one flop.
     //
     // The select has no reset, because its clear would land with the skew of
-    // the reset tree and could switch the address, data and write pins while
+    // the reset tree and could switch the address, write and read pins while
     // a macro is still enabled.
     (* keep *)
     always_ff @(posedge clk_i) begin
