@@ -1811,15 +1811,15 @@ Invariant                        Meaning
 
 A squash kills collector entries, which then leave without being seen, so
 ``InvariantCollector`` checks the program order only between entries that are
-not killed. Writing the trap invariants also showed a gap in the
-traffic. The harness dispatched the first instruction after a resume with the
-resume context but otherwise free, so it could resume an instruction past its
-last lane and leave it a group with no lanes. ``formal-sim`` reaches such
-groups (``InvariantRecordLanes`` failed there before the change). A squash
-stops at a job without lanes in the unit stand-in and drops every job behind
-it, even one older than the trap point, against ``SquashYoungEnd``. The
-resumed instruction now has a full last group when its resume element lies
-past the last lane, as the instruction that trapped had that lane.
+not killed. The harness dispatches the first instruction after a resume with
+the resume context and otherwise free fields, except that its last group is
+made full when the resume element lies in that group past its last lane. The
+instruction that trapped had that lane, and when MODE.VL is lowered to the
+resume element or below it, nvp_loop dispatches the instruction with no group
+to issue (``WorkHasLane``). A group with no lanes would break
+``InvariantRecordLanes``, and a squash in the unit stand-in would stop at its
+job and drop every job behind it, even one older than the trap point, against
+``SquashYoungEnd``.
 
 The invariants carry the argument for ``ReadAfterWrite``, which has two cases.
 An older instruction that still owes register r group g has either not issued

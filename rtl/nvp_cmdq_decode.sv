@@ -3,8 +3,9 @@
 // Decode is combinational from the command port, so a command is decoded in
 // the cycle it is transferred and written into the command FIFO at that edge.
 // We follow loop nesting over the accepted command stream with one counter of
-// remaining body entries per level, which is enough to reject a fourth level,
-// an outermost body past 64 entries and an inner body that overlaps its parent.
+// remaining body entries per level and a count of the outermost body's entries
+// so far, which is enough to reject a fourth level, an outermost body past 64
+// entries and an inner body that overlaps its parent.
 `include "nvp_assert.svh"
 
 module nvp_cmdq_decode

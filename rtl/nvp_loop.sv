@@ -309,8 +309,9 @@ module nvp_loop
 
   // Resume element at or past VL
   // We register the compare to keep it off the dispatch path. It trails
-  // run_mode by a cycle, which does no harm, because only a resume sets
-  // ctx_pending_q and its restore leaves the stage empty in that cycle.
+  // run_mode by a cycle, which does no harm, because only the first dispatch
+  // after a resume reads it, and until then run_mode changes only at the
+  // restore or at a MODE write. Both leave the stage empty in the next cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       past_vl_q <= 1'b0;
