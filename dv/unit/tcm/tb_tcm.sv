@@ -1137,7 +1137,7 @@ module tb_tcm;
   endtask
 
   // Reset of the unit alone in the middle of a read and a write burst, each
-  // with two more accepted behind it. None of them may answer after the reset.
+  // with one more accepted behind it. None of them may answer after the reset.
   task automatic reset_mid_burst();
     burst_t writes[$];
     burst_t reads[$];
