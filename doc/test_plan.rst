@@ -75,7 +75,9 @@ unit-tcm            The AXI slave against a byte-level memory model: random
                     bursts up to ten open per direction with the handshake
                     rules checked every cycle, valid high or low, and reset
                     with accepted bursts waiting, AW and AR taken at the
-                    second edge after it and W at the third
+                    second edge after it and W at the third, with every
+                    macro's A_MEN low and its other pins unchanged when
+                    ``rst_ni`` falls
 unit-count          Every counter and COUNT_CTRL through the APB registers
                     against a cycle model, saturation on a narrow copy
 fir                 The Q31 FIR end to end, bit-exact, with its utilization
@@ -1393,7 +1395,10 @@ has and must then be traced by hand.
 For the reset, ``rst_ni`` may reach only the synchronizer flops, and neither
 it nor the synchronizer's output may reach any cell pin other than an
 asynchronous flop pin (ALOAD, ARST, CLR or SET). The synchronizer's output
-must reach at least one such pin.
+must reach at least one such pin. In nvp_tcm the cone of every SRAM macro
+input pin but A_CLK and A_MEN must hold no flop with an asynchronous clear,
+set or load. "TCM and AXI slave" gives the rule under "Reset" and the check
+under "Checks".
 
 We planted six faults in throwaway copies of the RTL, and ``make elab`` failed
 at the matching assertion on each: ``irq_req_i`` XORed into ``irq_o``,
