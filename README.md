@@ -384,21 +384,26 @@ built yet, or a weakness that is known.
   does not cover nvp_tcm. `make elab` checks that the delay and BIST pins are
   constants but not their values, and it does not cover the loop buffer
   macros of nvp_loop, whose enables are gates of the buffer's enable and
-  write flag as before. After global routing of the second nvp_tcm attempt
+  write flag. After global routing of the second nvp_tcm attempt
   no slew violation was left in the AXI slave, but whether all 16 copies of
   the slot select flop survived was not checked.
-- nvp_tcm and the reset: the reset rule of the TCM macro pins
-  (`doc/tcm.rst`, "Reset") holds only while the reset tree's skew at the
-  assertion is well under a clock period, which no tool checks, and the
-  datasheet does not say what an A_MEN that falls inside the macro's setup
-  and hold window does to the word at its row. unit-tcm checks the pins in
-  zero-delay simulation at one reset in mid-traffic per run. In a four-state
-  simulation the pin flops without reset are X from power-up until first
-  loaded.
+- nvp_tcm and the reset: the rule that the reset's assertion changes only
+  A_MEN of a TCM macro ("TCM and AXI slave", "Reset") holds only while the
+  reset tree's skew at the assertion is well under a clock period, which no
+  tool checks. An A_MEN clear that lands inside the macro's setup and hold
+  window leaves the access in flight at its row undefined, and the datasheet
+  does not say what it does to the other bytes of that word, so in that case
+  the specification's promise for the bytes of abandoned writes is not met.
+  unit-tcm checks the pins in zero-delay simulation at one reset in
+  mid-traffic per run, at one slot phase, and `make elab` fails when a flop
+  with an asynchronous clear reaches a TCM macro pin other than A_MEN. In a
+  four-state simulation the pin flops without reset are X from power-up until
+  first loaded.
 - nvp_loop registers the compare of a resume element with VL (`past_vl_q`),
-  so it trails VL by a cycle. That is safe because only a resume makes the
-  dispatch use it and the restore leaves the dispatch stage empty in that
-  cycle, which only the simulation assertion `PastVlCurrent` checks. That a dispatch has a group
+  so it trails VL by a cycle. Only the first dispatch after a resume uses
+  it, and until then VL changes only at the resume's restore or at a MODE
+  write, both of which leave the dispatch stage empty in the next cycle.
+  Only the simulation assertion `PastVlCurrent` checks this. That a dispatch has a group
   to issue exactly when it has an element below VL is asserted in nvp_loop
   (`WorkHasLane`), and no receiving unit checks that an issued group carries
   a lane.
@@ -617,8 +622,9 @@ built yet, or a weakness that is known.
   reads 0, and only the tests would show it.
 - After an ABORT, dispatch waits until STATUS.QUIESCENT and nvp_issue then
   starts afresh as at a resume, so the first command after an ABORT waits for
-  older stores to land. A squashed slot revived by a new instruction after an
-  ABORT (fixed) is shown only by `make formal`.
+  older stores to land. Only `make formal` (the abort task and `make
+  formal-sim`) would show a new instruction taking a squashed slot that still
+  waits in a unit queue after an ABORT. No top-level case reaches that state.
 - The first two invariants of the requirements are proved for every depth only
   at two lanes, four registers, two groups and a window of four (`make
   formal-induction`, which takes about 13 minutes and is not part of CI).
