@@ -624,7 +624,7 @@ built yet, or a weakness that is known.
   starts afresh as at a resume, so the first command after an ABORT waits for
   older stores to land. Only `make formal` (the abort task and `make
   formal-sim`) would show a new instruction taking a squashed slot that still
-  waits in a unit queue after an ABORT. No top-level case reaches that state.
+  waits in a unit queue after an ABORT.
 - The first two invariants of the requirements are proved for every depth only
   at two lanes, four registers, two groups and a window of four (`make
   formal-induction`, which takes about 13 minutes and is not part of CI).
