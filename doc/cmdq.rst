@@ -154,7 +154,7 @@ itself, follows loop nesting as a list of open body ends, and tracks the FIFO,
 the result slots and every register. Every cycle the testbench compares all
 outputs with it. Random stimulus comes from a fixed-seed generator, and
 ``+seed=N`` on the simulator command line picks another seed. Besides the
-fixed seed, 66 other seeds were run by hand and pass.
+fixed seed, 66 other seeds were run by hand on an earlier tree and passed.
 
 ================================ ==============================================
 Phase                            Contents
@@ -201,10 +201,11 @@ never reaches one of these: each ERROR kind, a full FIFO, squash with release,
 squash of several fetched entries, result backpressure, all result slots taken,
 both kinds of refused write, an IDLE interrupt, or the planned number of
 resets. Sixteen one-line faults were applied by hand to copies of the RTL
-(decode flags and loop limits, pointer updates, refusal and set-over-clear
-rules, reset values), and the test catches each of them. That run is not part
-of CI. A copy of decode without the readout shift rule, a deliberate fault run
-on the present RTL, fails in the rejection phase.
+of an earlier tree (decode flags and loop limits, pointer updates, refusal and
+set-over-clear rules, reset values), and the test caught each of them. That
+run is not part of CI. A copy of decode without the readout shift rule, a
+deliberate fault run on an earlier tree (recorded at commit 1ad1169), failed
+in the rejection phase.
 
 The reset edges are counted as in the interface specification ("Reset"),
 where the testbench's release of ``rst_ni`` stands for edge 2.

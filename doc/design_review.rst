@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed against the requirements before design work, and a
 second time later from the same material. Each row is a fault shown with a
-concrete case, the fix now in the design or the specification, and the tests
+concrete case, the fix in the design or the specification, and the tests
 that cover it. Unit tests are named ``unit-<folder>`` after their folder in
 ``dv/unit``, and the other names are top-level cases or ``make`` targets. The
 README gives the result of the last full ``make test`` run under "Measured
@@ -107,7 +107,7 @@ results".
    * - 3-1
      - Medium
      - AWVALID and ARVALID reached AWREADY and ARREADY through gates alone, because the specification made each ready high only in a cycle in which its valid was high. The AXI4 protocol lets a slave's ready wait for valid, so the port kept the protocol. The fault is the path from an input port to an output port, which spends the input's and the output's budget of "Port timing" in one cycle, while an integrator who places a 64 MHz slave across a chip expects ready from a flop
-     - AWREADY, ARREADY and WREADY each come from a flop. AWREADY and ARREADY load the next value of ``!next_valid_q``, so ``next_q`` is the skid register of the address channels. WREADY loads the data handshake rule applied to the state after the edge and needs no skid register. The specification gives the ready rules for every cycle, whatever the valid, and the first edge at which a W beat can be taken. Every handshake of ``unit-tcm`` before its reset case falls in the same cycle as before the change
+     - AWREADY, ARREADY and WREADY each come from a flop. AWREADY and ARREADY load the next value of ``!next_valid_q``, so ``next_q`` is the skid register of the address channels. WREADY loads the data handshake rule applied to the state after the edge and needs no skid register. The specification gives the ready rules for every cycle, whatever the valid, and the first edge at which a W beat can be taken. Every handshake of ``unit-tcm`` before its reset case falls in the same cycle as on an earlier tree without the ready flops
      - ``make elab`` (no AXI4 input of nvp_top reaches an AXI4 output through gates); ``unit-tcm`` (the ready rules in every cycle with the valid high or low, the assertion ``WReadyAhead`` and the rates of "TCM and AXI slave")
    * - 3-2
      - Medium
@@ -122,7 +122,7 @@ results".
    * - 3-4
      - Low
      - The assertion that a B waits for its burst's entries restates the expression that drives BVALID, so it cannot fail
-     - ``BAfterItsEntries`` now counts ring entries in at the tail and out at the slot on simulation-only counters, records the count in at each WLAST handshake and allows a B only once the count out has reached the record of its burst. It was run once on a copy of the RTL outside the tree with a deliberate test bug that entered each burst into the response queue with one entry fewer ahead of it, so that its B came one entry early. ``BAfterItsEntries`` fired in ``unit-tcm`` at simulation time 14,885, about 1,490 cycles in, during the first fill of the TCM. With the old assertion the same bug passed ``unit-tcm``
+     - ``BAfterItsEntries`` counts ring entries in at the tail and out at the slot on simulation-only counters, records the count in at each WLAST handshake and allows a B only once the count out has reached the record of its burst. In one run on a copy of the RTL outside the tree, with a deliberate test bug that entered each burst into the response queue with one entry fewer ahead of it so that its B came one entry early, ``BAfterItsEntries`` fired in ``unit-tcm`` at simulation time 14,885, about 1,490 cycles in, during the first fill of the TCM. The assertion of the failing case passed ``unit-tcm`` with the same bug
      - ``unit-tcm`` (the assertion holds in every cycle)
    * - 3-5
      - Low
@@ -132,7 +132,7 @@ results".
    * - 3-6
      - Low
      - The unit notes say a read entry may use any bank the write side does not, but the RTL holds a read back from every bank a waiting write entry needs, used this slot or not. This costs rate only
-     - The unit notes now say what the RTL does, for both sides. The gate was not narrowed. Rate only, listed in the README's known issues
+     - The unit notes say what the RTL does, for both sides. The gate was not narrowed. Rate only, listed in the README's known issues
      - ``axi_rates`` (a read and a write burst of 256 beats together on the same banks, each within two cycles a beat). The rate lost to the gate itself is not measured apart
    * - 3-7
      - Low

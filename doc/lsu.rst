@@ -314,18 +314,18 @@ here because without it the unit also fills its store buffer at the start, and
 a store stream with a stride of 2 words runs at one group per cycle until
 about its 50th group. It then misses the four cycles by about two. With the
 credit the worst span over seeds 1 to 60 was 3.67 cycles off, on the same
-stores. The register stage in nvp_tcm added latency only, and the same 60
-seeds gave the same worst span of 3.67 cycles after it.
+stores, in runs both with and without the register stage in nvp_tcm, which
+adds latency only.
 
 Area
 ----
 
 ``make synth UNIT=nvp_lsu`` counts 108,070 cells (12,815 flops), split as
 below. The unit's cell budget is in the README under "Measured results".
-These counts were taken before the register stage in nvp_tcm, which added 128
-flops to nvp_lsu_bankq (the second return tag of each bank and one bit per
-bank each for a read and a write on their way to the bank). The unit has not
-been synthesized since.
+These counts are from an earlier tree without the register stage in nvp_tcm,
+which adds 128 flops to nvp_lsu_bankq (the second return tag of each bank and
+one bit per bank each for a read and a write on their way to the bank), and
+``make synth UNIT=nvp_lsu`` was not run on this tree.
 
 ==================== =======
 Part                 Cells

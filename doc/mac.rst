@@ -356,15 +356,15 @@ fewer than 120 squashes, or too few that dropped accepted groups, dropped four
 or more, kept part of a group, or had older writes still owed.
 
 As a check of the testbench itself, 23 one-line faults were put into copies of
-the earlier RTL (rounding, entry mapping, Q15 carry cut, horizon gating,
-element operand, lane mask, skid register, flag mask, done and busy) and run
-against this test. 22 were caught, the horizon fault by the ``WrReqAllowed``
-assertion and the others by the testbench. The one that passed moved the VSHL
-shift inside the widening cast, which was equivalent. These faults have not
-been run again on the present RTL. Two deliberate faults of the signed SHIFT
-were run on copies of the present RTL. A Q15 high half that loses its sign as
-the half bit past its top fails the readout phase, and a SHIFT read as
-unsigned stops the run at ``OpndReadoutShiftLegal``.
+the RTL of an earlier tree (rounding, entry mapping, Q15 carry cut, horizon
+gating, element operand, lane mask, skid register, flag mask, done and busy)
+and run against this test. 22 were caught, the horizon fault by the
+``WrReqAllowed`` assertion and the others by the testbench. The one that
+passed moved the VSHL shift inside the widening cast, which was equivalent.
+These faults were not run on this tree. Two deliberate faults of the signed
+SHIFT were run on copies of the RTL of this tree. A Q15 high half that loses
+its sign as the half bit past its top fails the readout phase, and a SHIFT
+read as unsigned stops the run at ``OpndReadoutShiftLegal``.
 
 Area
 ----

@@ -239,14 +239,14 @@ The plan registers, for every bank, the enable of each macro, the read and
 write bits, the row and, for a written bank, the ring entry of its beat as a
 one-hot mask (``entry_q``). The mask is cleared at the end of the slot, and in
 the slot each bank picks its 32 data bits and four strobes straight from that
-entry (see "Macro pins"). The source used to be a three-bit index into the
-entries rotated to the head of the ring, and each of its bits drove up to 144
-mux selects of one bank's data and strobe select. The flow's report after
-global routing on an earlier layout listed 57 max slew violations, the worst
-on ``u_axi/source_q[9]`` (3.61 ns against 2.51 ns). With the one-hot entry
-each flop drives the 36 gates of one entry, and the rotation to the head is
-gone as well. That costs 80 flops and saves far more gates than it adds (see
-Timing).
+entry (see "Macro pins"). A three-bit index into the entries rotated to the
+head of the ring would drive up to 144 mux selects of one bank's data and
+strobe select from each of its bits. The layout of an earlier tree with such
+an index listed 57 max slew violations in the flow's report after global
+routing, the worst on ``u_axi/source_q[9]`` (3.61 ns against 2.51 ns). With
+the one-hot entry each flop drives the 36 gates of one entry, and no rotation
+to the head is needed. That costs 80 flops and saves far more gates than it
+adds (see Timing).
 
 Rate
 ----
@@ -284,9 +284,9 @@ back, reads or writes, any size
 ================================================== =====================
 
 The read and write pair depends on how the two bursts fall against the slots.
-An earlier unit-tcm testbench started the same pair in another phase and
-measured 317 cycles for the read and 288 for the write (earlier tree,
-recorded at commit 5b3d2b7). In the top-level case axi_rates (``make
+Started in another phase, the same pair took 317 cycles for the read and 288
+for the write in ``unit-tcm`` on an earlier tree (recorded at commit
+5b3d2b7). In the top-level case axi_rates (``make
 test``), a read and a write of 256 beats of 8 bytes sent together through
 nvp_top moved beats 8 to 255 in 308 cycles for the read and 278 for the
 write.
@@ -422,8 +422,9 @@ Multiplexers only               Address select on ``phase_q != 2'd0`` in
 No multiplexer feeding another  A second multiplexer on ``axi_we`` in front
                                 of the address select
 No input port in the cone       Core write data from ``core_wdata_i`` in
-                                place of ``core_wdata_q`` (the first check
-                                fails on it before, so it was taken out)
+                                place of ``core_wdata_q``, in a copy
+                                without the first check, which fails on it
+                                first
 BIST and delay pins constant    A_BIST_EN from ``en_i``
 A_CLK is ``clk_i``              A_CLK as ``clk_i && en_i``
 =============================== =============================================
@@ -494,5 +495,6 @@ Core read data leaves the unit late in the cycle, most of the delay being the
 macro's access time, so nvp_lsu has only part of the period for it. In ``make
 synth`` a macro takes 7.14 ns from its clock to ``A_DOUT``, and the worst path
 from a macro into the load return registers of nvp_lsu had +6.400 ns of setup
-slack at the slow corner, before placement and with no wires. That path is
-the same after the register stage, but the figure was taken before it.
+slack at the slow corner, before placement and with no wires. The figure is
+from an earlier tree without the core register stage, which is not on this
+path.

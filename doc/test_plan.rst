@@ -1543,10 +1543,10 @@ Cover                   Reached when                                     Step
 The dispatch after a squash also takes a lower tag than the one before it, so
 ``CoverTagWrap`` only counts a dispatch whose tag follows the previous one.
 
-The table gives each task as ``make formal`` ran it on this tree, with other
-jobs keeping the load average near 14 on eight cores. The times are
-wall-clock times from that run, which took 241 s in all, ``formal-sim`` at
-two slots included (it did not yet run at 16).
+The table gives each task as ``make formal`` ran it on an earlier tree, with
+other jobs keeping the load average near 14 on eight cores. The times are
+wall-clock times from that run, which took 241 s in all, ``formal-sim``
+included, at two slots only.
 
 ======== ================================== =============== =========== =======
 Task     Properties                         Mode, depth     Result      Time
@@ -1570,8 +1570,8 @@ reach    the six covers                     smtbmc yices,   all reached 21 s
                                             cover, 12
 ======== ================================== =============== =========== =======
 
-``BankReadWrite`` came into the read task with the bank registers of nvp_vrf,
-after the run in the table. Every bounded task is deep enough for a squash, a
+That tree had no bank registers in nvp_vrf, so its read task did not check
+``BankReadWrite``. Every bounded task is deep enough for a squash, a
 full window, two units on one bank, a chain and the first dispatch after a
 resume. Every task but places
 also reaches a tag wrap, which needs depth 11. Every task removes
@@ -1639,31 +1639,33 @@ Restarts after an abort             121          119
 Run time                            3.8 s        14.5 s
 =================================== ============ ============
 
-The harness found three design faults, which are fixed on this tree:
+The harness catches three faults of the lane numbering and the abort:
 
-- nvp_issue took element numbers apart with its ``Lanes`` parameter, where
-  the specification, nvp_loop and nvp_trap put eight lanes in a group. At two
-  lanes an element operand at ADDR 8 was read from group 0, and a resume
-  above group 0 started at the wrong group and left the horizon stuck
-  (``ElementGroup`` in lanes, ``NoGroupSkipped`` and ``EntryBounded`` in
-  ``formal-sim``). The shipped build has eight lanes and was not affected.
-- An ABORT returned to running without a resume, so squashed slots could
-  still wait in a unit queue of nvp_issue behind an older instruction, and a
-  new instruction that took such a slot was offered twice or on the wrong
-  unit (``IssueOwnGroup`` in abort, ``ReadTagsDistinct`` in nvp_vrf).
-- The same ABORT left clear the ready bits of squashed groups that had
-  issued, and a later instruction that used such a group waited forever
-  (a hang in ``formal-sim``).
+- Element numbers taken apart with the ``Lanes`` parameter of nvp_issue,
+  where the specification, nvp_loop and nvp_trap put eight lanes in a group,
+  fail ``ElementGroup`` in lanes and ``NoGroupSkipped`` and ``EntryBounded``
+  in ``formal-sim``. At two lanes such a fault reads an element operand at
+  ADDR 8 from group 0, and a resume above group 0 starts at the wrong group
+  and leaves the horizon stuck. At eight lanes, as in the shipped build, the
+  two numberings agree.
+- An ABORT that returns to running without a resume leaves squashed slots
+  waiting in a unit queue of nvp_issue behind an older instruction, and a new
+  instruction that takes such a slot is offered twice or on the wrong unit.
+  This fails ``IssueOwnGroup`` in abort and ``ReadTagsDistinct`` in nvp_vrf.
+- An ABORT that leaves clear the ready bits of squashed groups that had
+  issued makes a later instruction that uses such a group wait forever, which
+  shows as a hang in ``formal-sim``.
 
-After an abort nvp_trap now holds dispatch until the unit is quiescent and
+After an abort nvp_trap holds dispatch until the unit is quiescent and
 then restarts nvp_issue as a resume does ("Trap taking and resume", section "Abort"). This also
 keeps a new instruction from taking the aborted instruction's tag while its
-kept lanes are still landing. The top-level case ``trap_abort_queues`` is the
-regression in the eight-lane build. Before the fix its second program hung in
-6 of its 16 runs on the clear v7 ready bits. Its first program, which takes
-the squashed slots again, passed before the fix as well, because the older
-VFADD had left the FMA queue by the time the slot was reused, so the queue
-fault is shown only by the abort task and ``formal-sim``.
+kept lanes are still landing. The top-level case ``trap_abort_queues`` covers
+the abort in the eight-lane build. On an earlier tree that had both abort
+faults, its second program hung in 6 of its 16 runs on the clear v7 ready
+bits. Its first program, which takes the squashed slots again, passed on that
+tree as well, because the older VFADD had left the FMA queue by the time the
+slot was reused, so the queue fault is shown only by the abort task and
+``formal-sim``.
 
 Induction
 ~~~~~~~~~
@@ -2172,9 +2174,9 @@ swapped
 The two changed netlists are deliberate test faults in copies under
 ``/tmp``, given as ``GATE_COUNT_NETLIST``. The product has no switch for
 them, and the build on the PDK's own models was made by hand. These runs were
-made on earlier trees (first recorded at commit d609767). The RTL of
-nvp_count has not changed since, but the flow settings and the gate-level
-make file have.
+made on earlier trees (first recorded at commit d609767). They had the RTL of
+nvp_count that this tree has, but other flow settings and another gate-level
+make file.
 
 Results
 ~~~~~~~

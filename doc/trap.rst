@@ -273,8 +273,9 @@ halt in a loop of copies, a load faulting in the last pass of a loop with the
 next outermost loop waiting behind it, an interrupt behind four 64-word stores
 to one bank, an interrupt while the issue window holds a slow load and 15 adds
 that have all committed, and an abort of a long loop, with the records and the final TCM
-checked against hand-worked values. With the LSU's issue credits switched off,
-the slow-store case makes ``EntryBounded`` fire, which was tried once by hand.
+checked against hand-worked values. In one run by hand on an earlier tree,
+with the LSU's issue credits switched off, the slow-store case made
+``EntryBounded`` fire.
 
 The assertion ``FaultHereMatches`` compares the registered fault check with
 the horizon and the stored fault reports in every simulation. The formal

@@ -179,7 +179,7 @@ Elaboration check
 boxes from their liberty files, and fails when the input cone of any macro
 input pin other than the clocks, or of ``wrdone_o``, reaches an input port of
 nvp_vrf. The cones stop at flops and at the macros. It also checks that all 32
-macros are there. With B_DIN driven from the write arbiter's output again, the
+macros are there. With B_DIN driven from the write arbiter's output, the
 check fails with ``selection is not empty`` and lists ``wr_data_i`` and
 ``wrreq_i``.
 
@@ -188,8 +188,8 @@ Area
 
 ``make synth UNIT=nvp_vrf`` counts 93,777 cells, 13,025 of them flops, which
 is 23,777 cells over the unit's budget of 70,000. The 32 bank RAMs are macros
-and are not counted. Before the bank registers and the third collector entry
-the unit had 66,700 cells (7,925 flops).
+and are not counted. On an earlier tree, without the bank registers and the
+third collector entry, the unit had 66,700 cells (7,925 flops).
 
 ======================== ====== ===========
 Part                     Cells  Before
