@@ -1644,7 +1644,8 @@ Restarts after an abort             121          119
 Run time                            3.8 s        14.5 s
 =================================== ============ ============
 
-The harness catches three faults of the lane numbering and the abort:
+On an earlier tree the harness found three faults of the lane numbering and
+the abort. Each is given with the checks that failed on it there:
 
 - Element numbers taken apart with the ``Lanes`` parameter of nvp_issue,
   where the specification, nvp_loop and nvp_trap put eight lanes in a group,
