@@ -95,15 +95,17 @@ endif
 # The placer puts the AXI slave and most of the unit's own logic, about four
 # fifths of the cell area, between the second and third columns, and with the
 # columns evenly spaced the Metal2 there runs out of tracks. So the left and
-# right halves of the columns stand 900 um apart, and the cells are spread to
-# 40% density. The core is sized at 35% utilization, so that the four outer
-# gaps stay about 300 um wide and the channels between pairs about 100 um high.
+# right halves of the columns stand 900 um apart. The core is sized at 35%
+# utilization, so that the four outer gaps stay about 300 um wide and the
+# channels between pairs about 100 um high. At 40% placement density the cells
+# of the middle gap still gathered in its middle third, so they are spread to
+# 25%, which leaves them room along the whole gap.
 ifeq ($(DESIGN_NAME),nvp_tcm)
 export NVP_BANK_CHANNEL_ROWS = 32
 export MACRO_PLACE_HALO = 10 10
 export NVP_BANK_MIDDLE_GAP = 900
 export CORE_UTILIZATION = 35
-export PLACE_DENSITY = 0.40
+export PLACE_DENSITY = 0.25
 endif
 
 # nvp_loop takes a larger core, because at 40% its first global route can stop
