@@ -114,17 +114,14 @@ passes on one tree, so it is not declared.
 The table gives each unit's latest layout as it ended. The rows ran on
 commit 5c744a9 (nvp_mac), d98ee34 (nvp_cordic, nvp_issue), 0cb897e
 (nvp_perm), cb94bf2 (nvp_fma), 1c67292 (nvp_vrf), 22d721f (nvp_lsu),
-3dab444 (nvp_loop), 5e58402 (nvp_cmdq) or 8e0ffb3 (nvp_tcm), two at a time
+3dab444 (nvp_loop), 5e58402 (nvp_cmdq) or 37bdf88 (nvp_tcm), two at a time
 at four threads each, with nothing larger than one unit's tests beside them,
-except nvp_lsu, which ran alone at eight threads, and the detailed routing of
-nvp_tcm, which ran at eight threads beside nothing but the last reports of
-nvp_loop. For each of these units the RTL, `syn/nvp.sdc` and its settings in
-`syn/config.mk` are those of this tree, except where the row says that the
-RTL changed after it: nvp_perm (the squash drain). On this tree the RTL of
-nvp_loop differs from commit 3dab444, and that of nvp_tcm from commit
-8e0ffb3, only in comments. nvp_tcm's run took over the placement of a trial
-of its floorplan made with the same settings (`syn/bank_macros.tcl` places
-the macros of that trial again exactly), and went on from there.
+except nvp_lsu and nvp_tcm, which ran alone at eight threads. For each of
+these units the RTL, `syn/nvp.sdc` and its settings in `syn/config.mk` are
+those of this tree, except where the row says that the RTL changed after it:
+nvp_perm (the squash drain). On this tree the RTL of nvp_loop differs from
+commit 3dab444, that of nvp_cmdq from commit 5e58402 and that of nvp_tcm
+from commit 37bdf88 only in comments.
 `syn/bank_macros.tcl` places the banks of nvp_vrf as before when
 `NVP_BANK_CHANNEL_ROWS` and `NVP_BANK_MIDDLE_GAP` are not set. A finished run
 is read by `syn/pnr_report.py` at the end of its log, which since commit
@@ -147,7 +144,7 @@ slack there) was stopped in the first iteration of detailed routing with
 | nvp_mac, two lanes | 47,984 | 606,499 um2 | 48% | +4.516 / +7.005 ns | +0.379 / +0.100 ns | 0 | 0 | this tree, finished, passed, slacks read on the hierarchical database | `make pnr UNIT=nvp_mac NVP_PARAMS="Lanes 2"` |
 | nvp_perm, two lanes | 19,773 | 247,283 um2 | 48% | +3.156 / +6.110 ns | +0.374 / +0.150 ns | 0 | 0 | commit 0cb897e, RTL before the four-cycle squash drain of this tree, finished, passed | `make pnr UNIT=nvp_perm NVP_PARAMS="Lanes 2"` |
 | nvp_vrf, two lanes | 51,534 | 1,105,145 um2 | 50% | +1.782 / +5.229 ns | +0.062 / -0.302 ns | 0 | 0 | this tree (commit 1c67292), with the bank registers, finished, failed on hold at the fast corner. The hold repair after routing (`syn/route_hold.tcl`) found -0.117 ns on the hierarchical database, repaired it to +0.102 ns and routed again, but the flat timing of the final netlist finds -0.302 ns at `A_ADDR` of a bank macro (known issues). Route stage 96 minutes | `make pnr UNIT=nvp_vrf NVP_PARAMS="Lanes 2"` |
-| nvp_tcm, full size | 60,976 after global routing | | 36% after global routing | +1.61 ns after global routing | no violation after global routing | 64,925 at 60% of the second iteration | | this tree (commit 8e0ffb3), the left and right halves of the bank columns 900 um apart, 35% core utilization and 0.40 placement density; global routing without overflow; detailed routing at eight threads went to 77,291 violations after its first iteration and was stopped 30 minutes in, during its second, to free the machine for CI (known issues) | `make pnr UNIT=nvp_tcm` |
+| nvp_tcm, full size | 61,383 | 5,130,905 um2 | 36% | +1.473 / +6.223 ns | -0.059 / -0.017 ns | 0 | 0 | this tree (commit 37bdf88), the left and right halves of the bank columns 900 um apart, 35% core utilization and 0.25 placement density, finished, failed on hold at both corners on data pins of bank 2's macros, three at the slow corner and two at the fast (known issues). Global routing without overflow. Detailed routing went from 72,542 violations after its first iteration to 0 after its eighth, in 28 minutes, and took 43 minutes with the antenna repairs; the whole run 85 minutes, alone at eight threads. The attempt before on this RTL (commit 8e0ffb3, 0.40 placement density) was stopped in the second iteration of detailed routing | `make pnr UNIT=nvp_tcm JOBS=8` |
 | nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | this tree, finished, passed on the second attempt, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic NVP_PARAMS="Lanes 2"` |
 | nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma NVP_PARAMS="Lanes 2"` |
 | nvp_issue, two lanes and eight registers | 41,789 before placement | | | +0.07 ns after global routing | | 28,851 after the first iteration | | this tree, global routing without overflow, stopped in the second iteration of detailed routing after 57 minutes of it, when the time set for layouts ran out | `make pnr UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"` |
@@ -284,12 +281,14 @@ built yet, or a weakness that is known.
   (passed) is from RTL before the longer squash drain of this tree (four
   cycles in place of three), and it has not been laid out again. nvp_cmdq
   and nvp_loop each had two attempts on the RTL of this tree, and neither
-  passed. nvp_tcm had one, after two on earlier RTL, and none finished.
+  passed. nvp_tcm had two, and the second finished with 0 DRC errors but
+  missed hold by 0.059 ns.
   Detailed routing is the long stage: at four threads, two
   layouts at a time, it took 51 minutes for nvp_fma, 52 for nvp_cordic, 53
   for nvp_vrf (and 43 more for the routes after the hold repair and the
   antenna repairs), 71 for nvp_cmdq and 119 for nvp_loop with their antenna
-  repairs, and 85 minutes for nvp_lsu alone at eight threads.
+  repairs, and 85 minutes for nvp_lsu and 43 for nvp_tcm alone at eight
+  threads.
 - Layout of nvp_cmdq misses setup at the slow corner by 0.077 ns (commit
   5e58402), on the same-cycle APB read from `paddr_i[3]` to `prdata_o[20]`,
   which the specification allows 7.8 ns between the port budgets. Before
@@ -338,32 +337,34 @@ built yet, or a weakness that is known.
   the final netlist does not hold, and `syn/pnr_timing.tcl` reports 1,431
   drivers without parasitics, which was not checked against the unit's input
   ports.
-- Layout of nvp_tcm: no attempt has finished. Two attempts on the RTL
-  before the macro pins lost their reset failed on the floorplan. In the
-  first, with the banks in columns of back-to-back pairs, the hold repair
-  after global routing could not place three hold buffers at the macro pins
-  of banks 4 and 12 (DPL-0036), because the 21 rows between two facing pin
-  rows of different banks had filled. In the second the two macros of each
-  bank face each other across a channel of 32 rows, with a 10 um halo
-  (`NVP_BANK_CHANNEL_ROWS` and `MACRO_PLACE_HALO` in `syn/config.mk`).
-  Detailed routing went from 96,940 violations after its first iteration to
-  67,031 after its second, when it was stopped, and `make pnr-drc` placed
-  nearly all of those it sampled (Metal2 shorts and spacing errors) in the
-  375 um gap between the second and third columns of banks, where the placer
-  had put 73% of the cells at 36% density on average. The attempt on this
-  tree stands the halves of the columns 900 um apart
-  (`NVP_BANK_MIDDLE_GAP`), with 35% core utilization and 0.40 placement
-  density. There the middle gap holds 81% of the 584,816 um2 of placed cells
-  at 14% density on average, but they gather between y = 1,000 and
-  2,500 um of the 3,784 um core, where bands of 500 um average 19% to 30%
-  and the densest 50 um bins reach 47%. Global routing had no overflow,
-  +1.61 ns of setup slack, no hold violation and 51 max slew violations.
-  Detailed routing went to 77,291 violations after its first iteration and
-  64,925 at 60% of its second, about as many as before, when it was stopped.
-  No DRC report was written by then, so where they lie is not known. The
-  best figures are these. Not tried: spreading the AXI slave and the unit's
-  own logic along the whole middle gap (a placement region or a lower
-  density there), and the detailed routing to its end.
+- Layout of nvp_tcm misses hold (commit 37bdf88): -0.059 ns at the slow
+  corner on `A_DIN[1]` of both macros of bank 2 and -0.008 ns on `A_DIN[12]`
+  of the first, and -0.017 ns at the fast corner on the two `A_DIN[1]` pins.
+  Each path runs from the bank's core write data flop (`core_wdata_q`)
+  through two NAND2 gates of the write data select to the pin, which asks for
+  0.79 ns of hold at the slow corner. The hold repair after global routing
+  ended with every endpoint at its 0.2 ns margin or more, timed on the
+  hierarchical database with the wire estimate. The flow's own final report,
+  also on the hierarchical database, where the SPEF read leaves the nets
+  that cross a module boundary without their wires (see "Layout figures"
+  below), gives -0.28 ns over 234 endpoints. Setup passes with
+  +1.473 ns, on the AXI slave's slot plan into `bank_en_o`. The flow's final
+  report also lists 20 nets over the maximum slew (worst 2.76 ns against
+  2.51 ns), each from a gate to the buffer of an output port, and one over
+  its maximum capacitance. The attempt before on this RTL, with 0.40
+  placement density (commit 8e0ffb3), was stopped 30 minutes into detailed
+  routing with 64,925 violations left in its second iteration. With the
+  cells spread to 0.25 the densest 50 um bin of the middle gap fell from 47%
+  to 36% after detailed placement, and detailed routing, which ran to its end
+  this time, dropped from 40,079 violations to 3,707 in its fourth iteration
+  and to 0 in its eighth. Two attempts on older RTL, whose macro pin flops
+  took the asynchronous reset, failed on the floorplan: with the banks in
+  columns of back-to-back pairs the hold buffers at the macro pins of banks 4
+  and 12 could not be placed (DPL-0036), and with the two macros of a bank
+  facing each other across a channel and the columns evenly spaced, detailed
+  routing was stopped at 67,031 violations after its second iteration. The
+  best figure is that of the run above. Not tried: the flat database and the
+  hold repair after routing (`syn/route_hold.tcl`) for nvp_tcm.
 - nvp_vrf is over its cell budget: `make synth UNIT=nvp_vrf` counts 93,777
   cells (13,025 flops) against 70,000, where it had 66,700 before the bank
   registers. The bank registers add 1,112 flops, and the third collector
@@ -490,8 +491,9 @@ built yet, or a weakness that is known.
   not among the two failing endpoints after global routing. Inputs still get
   hold delay cells where a same-cycle path to an output must also keep the
   output hold budget, for example two cells (1.33 ns) on `wrreq_i` to
-  `wrdone_o` of nvp_vrf. No finished layout of a unit with such ports shows
-  the new constraints closing yet.
+  `wrdone_o` of nvp_vrf. In the finished nvp_tcm layout (commit 37bdf88)
+  the read data reaches `core_rdata_o` with +1.691 ns of setup slack at the
+  slow corner.
 - nvp_tcm: the read data of a TCM macro reaches the load return registers of
   nvp_lsu in the same cycle. `make synth` gives the worst such path +6.400 ns
   of setup slack at the slow corner (the nvp_tcm to nvp_lsu pair under
