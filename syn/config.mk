@@ -114,6 +114,18 @@ ifeq ($(DESIGN_NAME),nvp_loop)
 export CORE_UTILIZATION = 35
 endif
 
+# The fetch inputs of nvp_loop reach the loop buffer macros' data pins through
+# two gates, and those pins ask for 0.78 ns of hold at the slow corner. On the
+# hierarchical database the hold repairs time the nets into the buffer's
+# wrapper without their wires, saw no violation there, and the flat timing of
+# the final netlist missed by 0.381 ns. So nvp_loop is laid out flat, and the
+# routed design gets the hold repair of syn/route_hold.tcl as well.
+ifeq ($(DESIGN_NAME),nvp_loop)
+export OPENROAD_HIERARCHICAL = 0
+export POST_DETAIL_ROUTE_TCL = $(NVP_ROOT)/syn/route_hold.tcl
+export ROUTE_HOLD_SLACK_MARGIN = 0.1
+endif
+
 # Units alone have thousands of ports, more than the default pin spacing fits
 # on the edge of a die sized for their cells.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
