@@ -116,18 +116,6 @@ ifeq ($(DESIGN_NAME),nvp_loop)
 export CORE_UTILIZATION = 35
 endif
 
-# The fetch inputs of nvp_loop reach the loop buffer macros' data pins through
-# two gates, and those pins ask for 0.78 ns of hold at the slow corner. On the
-# hierarchical database the hold repairs time the nets into the buffer's
-# wrapper without their wires, saw no violation there, and the flat timing of
-# the final netlist missed by 0.381 ns. So nvp_loop is laid out flat, and the
-# routed design gets the hold repair of syn/route_hold.tcl as well.
-ifeq ($(DESIGN_NAME),nvp_loop)
-export OPENROAD_HIERARCHICAL = 0
-export POST_DETAIL_ROUTE_TCL = $(NVP_ROOT)/syn/route_hold.tcl
-export ROUTE_HOLD_SLACK_MARGIN = 0.1
-endif
-
 # Units alone have thousands of ports, more than the default pin spacing fits
 # on the edge of a die sized for their cells.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
@@ -155,10 +143,21 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr none
 # route estimate, so the routed paths are faster than the hold repair saw them,
 # and nvp_vrf lost about 0.8 ns of hold at the register file macros' write pins.
 # syn/route_hold.tcl repairs hold on the routed design with its extracted
-# parasitics and routes the changed nets again. Only nvp_vrf uses it, because
-# the other units' layouts in the README ran without it.
+# parasitics and routes the changed nets again. nvp_vrf and nvp_loop use it,
+# and the other units' layouts in the README ran without it.
 ifeq ($(DESIGN_NAME),nvp_vrf)
 export LAYER_PARASITICS_FILE = $(NVP_ROOT)/syn/layer_rc.tcl
+export POST_DETAIL_ROUTE_TCL = $(NVP_ROOT)/syn/route_hold.tcl
+export ROUTE_HOLD_SLACK_MARGIN = 0.1
+endif
+
+# The fetch inputs of nvp_loop reach the loop buffer macros' data pins through
+# two gates, and those pins ask for 0.78 ns of hold at the slow corner. On the
+# hierarchical database the hold repairs time the nets into the buffer's
+# wrapper without their wires and missed these paths, so nvp_loop is laid out
+# on the flat database.
+ifeq ($(DESIGN_NAME),nvp_loop)
+export OPENROAD_HIERARCHICAL = 0
 export POST_DETAIL_ROUTE_TCL = $(NVP_ROOT)/syn/route_hold.tcl
 export ROUTE_HOLD_SLACK_MARGIN = 0.1
 endif
