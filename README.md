@@ -114,14 +114,13 @@ passes on one tree, so it is not declared.
 The table gives each unit's latest layout as it ended. The rows ran on
 commit 5c744a9 (nvp_mac), d98ee34 (nvp_cordic, nvp_issue), 0cb897e
 (nvp_perm), cb94bf2 (nvp_fma), 1c67292 (nvp_vrf), 22d721f (nvp_lsu),
-3dab444 (nvp_loop), 5e58402 (nvp_cmdq) or 37bdf88 (nvp_tcm), two at a time
+7223dab (nvp_loop), 5e58402 (nvp_cmdq) or 37bdf88 (nvp_tcm), two at a time
 at four threads each, with nothing larger than one unit's tests beside them,
-except nvp_lsu and nvp_tcm, which ran alone at eight threads. For each of
+except nvp_lsu, nvp_tcm and nvp_loop, which ran alone at eight threads. For each of
 these units the RTL, `syn/nvp.sdc` and its settings in `syn/config.mk` are
 those of this tree, except where the row says that the RTL changed after it:
-nvp_perm (the squash drain). On this tree the RTL of nvp_loop differs from
-commit 3dab444, that of nvp_cmdq from commit 5e58402 and that of nvp_tcm
-from commit 37bdf88 only in comments.
+nvp_perm (the squash drain). On this tree the RTL of nvp_cmdq differs from
+commit 5e58402, and that of nvp_tcm from commit 37bdf88, only in comments.
 `syn/bank_macros.tcl` places the banks of nvp_vrf as before when
 `NVP_BANK_CHANNEL_ROWS` and `NVP_BANK_MIDDLE_GAP` are not set. A finished run
 is read by `syn/pnr_report.py` at the end of its log, which since commit
@@ -150,7 +149,7 @@ slack there) was stopped in the first iteration of detailed routing with
 | nvp_issue, two lanes and eight registers | 41,789 before placement | | | +0.07 ns after global routing | | 28,851 after the first iteration | | this tree, global routing without overflow, stopped in the second iteration of detailed routing after 57 minutes of it, when the time set for layouts ran out | `make pnr UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"` |
 | nvp_cmdq, full size | 26,594 | 375,662 um2 | 53% | -0.077 / +4.491 ns | +0.455 / +0.125 ns | 0 | 0 | this tree (commit 5e58402), finished, failed on setup at the slow corner by 0.077 ns on the same-cycle APB read from `paddr_i[3]` to `prdata_o[20]` (known issues). After global routing the worst setup slack was +0.31 ns on the same kind of path. Detailed routing 71 minutes. The attempt before, on commit 15164bc with the read select as one chain, missed by 0.006 ns | `make pnr UNIT=nvp_cmdq` |
 | nvp_lsu, two lanes | 64,108 | 886,173 um2 | 51% | +0.813 / +4.996 ns | +0.360 / +0.055 ns | 0 | 0 | this tree (commit 22d721f), finished, passed, alone at eight threads (detailed routing 85 minutes, whole run 108 minutes). `syn/pnr_timing.tcl` reports 596 drivers without parasitics | `make pnr UNIT=nvp_lsu NVP_PARAMS="Lanes 2" JOBS=8` |
-| nvp_loop, full size | 51,537 | 909,845 um2 | 44% | +1.034 / +5.374 ns | -0.381 / -0.094 ns | 0 | 0 | this tree (commit 3dab444, 35% core utilization), finished, failed on hold at both corners: 20 data pins of the loop buffer macros at the slow corner and 15 at the fast corner, on paths from the unit's `fetch_uop_i` inputs through two gates (known issues). After global routing the flow's hold repair on the hierarchical database found 6 endpoints, repaired them, and left no hold violation. Detailed routing with the antenna repairs 119 minutes. The attempt before on this RTL (commit 15164bc, 40%) stopped in its first global route on GRT-0183, a fault of the router (known issues). On commit cb94bf2, before the FILLING and resume changes, the unit passed with +0.007 ns of hold | `make pnr UNIT=nvp_loop` |
+| nvp_loop, full size | 51,556 | 909,941 um2 | 44% | +1.097 / +5.494 ns | +0.071 / +0.106 ns | 0 | 0 | this tree (commit 7223dab, 35% core utilization, the flat database and the hold repair after routing), finished, passed, alone at eight threads. After detailed routing the extracted hold slack was -0.216 ns over 44 endpoints, and `syn/route_hold.tcl` repaired it with four hold buffers to +0.102 ns and routed the changed nets again. Route stage with the antenna repairs and the hold repair 46 minutes, whole run 70 minutes. Of the two attempts before on this RTL, the one on the hierarchical database (commit 3dab444) missed hold by 0.381 ns at the loop buffer macros' data pins, and the one at 40% core utilization (commit 15164bc) stopped in its first global route on GRT-0183, a fault of the router (known issues) | `make pnr UNIT=nvp_loop JOBS=8` |
 
 ## Features that work
 
@@ -279,16 +278,18 @@ built yet, or a weakness that is known.
   nvp_issue (two lanes, eight registers) and nvp_trap (full size, on its new
   RTL) were stopped in detailed routing without a result. nvp_perm's row
   (passed) is from RTL before the longer squash drain of this tree (four
-  cycles in place of three), and it has not been laid out again. nvp_cmdq
-  and nvp_loop each had two attempts on the RTL of this tree, and neither
-  passed. nvp_tcm had two, and the second finished with 0 DRC errors but
-  missed hold by 0.059 ns.
+  cycles in place of three), and it has not been laid out again. nvp_loop
+  passed on its third attempt on the RTL of this tree, laid out on the flat
+  database. nvp_cmdq had two attempts on this RTL, and neither passed.
+  nvp_tcm had two, and the second finished with 0 DRC errors but missed hold
+  by 0.059 ns.
   Detailed routing is the long stage: at four threads, two
   layouts at a time, it took 51 minutes for nvp_fma, 52 for nvp_cordic, 53
   for nvp_vrf (and 43 more for the routes after the hold repair and the
-  antenna repairs), 71 for nvp_cmdq and 119 for nvp_loop with their antenna
-  repairs, and 85 minutes for nvp_lsu and 43 for nvp_tcm alone at eight
-  threads.
+  antenna repairs), 71 for nvp_cmdq and 119 for nvp_loop (on the
+  hierarchical database) with their antenna repairs, and at eight threads,
+  alone, 85 minutes for nvp_lsu, 43 for nvp_tcm and 46 for nvp_loop with the
+  hold repair after routing.
 - Layout of nvp_cmdq misses setup at the slow corner by 0.077 ns (commit
   5e58402), on the same-cycle APB read from `paddr_i[3]` to `prdata_o[20]`,
   which the specification allows 7.8 ns between the port budgets. Before
@@ -302,25 +303,16 @@ built yet, or a weakness that is known.
   tried: gating PRDATA with PSEL and PWRITE ahead of the select tree, so that
   the hold cells of the short paths stay off the long one, and placing the
   APB ports together.
-- Layout of nvp_loop misses hold (commit 3dab444): -0.381 ns at the slow
-  corner on 20 data pins of the loop buffer macros, and -0.094 ns at the
-  fast corner on 15. The paths come from the unit's `fetch_uop_i` inputs
-  (0.2 ns of minimum input delay) through two gates to `A_DIN`, whose hold
-  time is 0.78 ns at the slow corner, and the macros' clock arrives 0.2 ns
-  after the reference flop's. The flow's hold repair after global routing
-  times the hierarchical database, where these nets between the unit's top
-  level and `u_buffer` lack their wires, and it ended with no violation,
-  so it did not see the paths as the flat timing of the final netlist does.
-  That this explains the whole difference is likely but was not checked.
-  Setup passes with +1.034 ns. The attempt before on the same RTL, at the
-  40% core utilization of the other units, stopped in its first global route
-  on GRT-0183 (heap underflow during 3D maze routing), a fault of the
-  OpenROAD global router that its project has reported ("Underflow error
-  after antenna repair") and mended after the version here ("grt: recover
-  edge instead of failing on maze3D"), so nvp_loop is now laid out at 35%.
-  The best figure on this RTL is that of the run above. Not tried: the flat
-  database for the hold repair (`OPENROAD_HIERARCHICAL` off), or the loop
-  buffer's write data from a flop stage, as in nvp_tcm.
+- Layout of nvp_loop: the router fault GRT-0183 (heap underflow during 3D
+  maze routing) stopped the first global route of the attempt at 40% core
+  utilization. The OpenROAD project has reported it ("Underflow error after
+  antenna repair") and mended it after the version here ("grt: recover edge
+  instead of failing on maze3D"), so nvp_loop is laid out at 35%. The
+  unit's passing row rests on the flat database (`OPENROAD_HIERARCHICAL`
+  off), where every repair times the nets into the loop buffer's wrapper with
+  their wires, and on the hold repair after routing. The flow's final report
+  there lists one net over the maximum slew and nine over the maximum
+  capacitance.
 - Layout of nvp_vrf on commit 1c67292: the worst hold path at the fast corner
   runs from the read word register `rd_word_q[17]` through two hold cells to
   `A_ADDR[5]` of a bank macro, which asks for 0.478 ns of hold, with the SDC's
@@ -364,7 +356,8 @@ built yet, or a weakness that is known.
   facing each other across a channel and the columns evenly spaced, detailed
   routing was stopped at 67,031 violations after its second iteration. The
   best figure is that of the run above. Not tried: the flat database and the
-  hold repair after routing (`syn/route_hold.tcl`) for nvp_tcm.
+  hold repair after routing (`syn/route_hold.tcl`) for nvp_tcm, with which
+  nvp_loop passed.
 - nvp_vrf is over its cell budget: `make synth UNIT=nvp_vrf` counts 93,777
   cells (13,025 flops) against 70,000, where it had 66,700 before the bank
   registers. The bank registers add 1,112 flops, and the third collector
@@ -422,7 +415,8 @@ built yet, or a weakness that is known.
   read that way was +2.710 ns against +1.940 ns with the final netlist linked
   flat. `make pnr` now times the flat netlist (`syn/pnr_timing.tcl`). The
   flow's own final report and the hold repair after routing in
-  `syn/route_hold.tcl` still time the hierarchical database.
+  `syn/route_hold.tcl` still time the hierarchical database, except in the
+  layout of nvp_loop, which runs on the flat database.
 - Layout of nvp_perm: the first run finished with four DRC errors, two
   Metal2 spacing errors each reported twice, between the `clk_i` pin and its
   neighbours (`opnd_grp_i[118]` and `opnd_grp_i[139]`, 0.22 um apart at the
