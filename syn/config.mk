@@ -147,6 +147,8 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr none
 # and the other units' layouts in the README ran without it.
 ifeq ($(DESIGN_NAME),nvp_vrf)
 export LAYER_PARASITICS_FILE = $(NVP_ROOT)/syn/layer_rc.tcl
+endif
+ifneq ($(filter $(DESIGN_NAME),nvp_vrf nvp_loop),)
 export POST_DETAIL_ROUTE_TCL = $(NVP_ROOT)/syn/route_hold.tcl
 export ROUTE_HOLD_SLACK_MARGIN = 0.1
 endif
@@ -158,6 +160,4 @@ endif
 # on the flat database.
 ifeq ($(DESIGN_NAME),nvp_loop)
 export OPENROAD_HIERARCHICAL = 0
-export POST_DETAIL_ROUTE_TCL = $(NVP_ROOT)/syn/route_hold.tcl
-export ROUTE_HOLD_SLACK_MARGIN = 0.1
 endif
