@@ -179,9 +179,9 @@ Elaboration check
 boxes from their liberty files, and fails when the input cone of any macro
 input pin other than the clocks, or of ``wrdone_o``, reaches an input port of
 nvp_vrf. The cones stop at flops and at the macros. It also checks that all 32
-macros are there. With B_DIN driven from the write arbiter's output, the
-check fails with ``selection is not empty`` and lists ``wr_data_i`` and
-``wrreq_i``.
+macros are there. A copy of the RTL with B_DIN driven from the write
+arbiter's output made the check fail with ``selection is not empty``,
+listing ``wr_data_i`` and ``wrreq_i``.
 
 Area
 ----
