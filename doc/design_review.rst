@@ -122,7 +122,7 @@ results".
    * - 3-4
      - Low
      - The assertion that a B waits for its burst's entries restates the expression that drives BVALID, so it cannot fail
-     - ``BAfterItsEntries`` counts ring entries in at the tail and out at the slot on simulation-only counters, records the count in at each WLAST handshake and allows a B only once the count out has reached the record of its burst. In one run on a copy of the RTL outside the tree, with a deliberate test bug that entered each burst into the response queue with one entry fewer ahead of it so that its B came one entry early, ``BAfterItsEntries`` fired in ``unit-tcm`` at simulation time 14,885, about 1,490 cycles in, during the first fill of the TCM. An earlier form of the assertion, without these counters, let the same bug pass ``unit-tcm``
+     - ``BAfterItsEntries`` counts ring entries in at the tail and out at the slot on simulation-only counters, records the count in at each WLAST handshake and allows a B only once the count out has reached the record of its burst. In one run on a copy of the RTL outside the tree, with a deliberate test bug that entered each burst into the response queue with one entry fewer ahead of it so that its B came one entry early, ``BAfterItsEntries`` fired in ``unit-tcm`` at simulation time 14,885, about 1,490 cycles in, during the first fill of the TCM. An earlier form of the assertion let the same bug pass ``unit-tcm``
      - ``unit-tcm`` (the assertion holds in every cycle)
    * - 3-5
      - Low
