@@ -345,10 +345,10 @@ built yet, or a weakness that is known.
   2.51 ns), each from a gate to the buffer of an output port, and one over
   its maximum capacitance. The attempt before on this RTL, with 0.40
   placement density (commit 8e0ffb3), was stopped 30 minutes into detailed
-  routing with 64,925 violations left in its second iteration. With the
-  cells spread to 0.25 the densest 50 um bin of the middle gap fell from 47%
-  to 36% after detailed placement, and detailed routing, which ran to its end
-  this time, dropped from 40,079 violations to 3,707 in its fourth iteration
+  routing, at 64,925 violations 60% through its second iteration. With the
+  cells spread to 0.25 the densest 50 um bin of the middle gap held 36% after
+  detailed placement, against 47% in that attempt, and detailed routing, run
+  to its end, dropped from 40,079 violations to 3,707 in its fourth iteration
   and to 0 in its eighth. Two attempts on older RTL, whose macro pin flops
   took the asynchronous reset, failed on the floorplan: with the banks in
   columns of back-to-back pairs the hold buffers at the macro pins of banks 4
