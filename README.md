@@ -84,11 +84,10 @@ make gate-count-verilator # nvp_count's netlist in lockstep with its RTL in Veri
 
 `bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
 `build/venv`) and runs lint, elab, mutants, formal, test and coverage, printing
-the time of each. On eight cores, with no layout beside it but the
-whole-design `make synth`, the run on a clean clone of commit acb482b took
-about 68 minutes: lint 110 s, elab 135 s, mutants 986 s, formal 325 s (eight
-tasks and the harness run at two and at 16 window slots), test 2,484 s and
-coverage 5 s. The EDA tools (Verilator 5.052,
+the time of each. Alone on eight cores, the run on a clean clone of commit
+0e37e41 took about 40 minutes: lint 56 s, elab 65 s, mutants 547 s, formal
+232 s (eight tasks and the harness run at two and at 16 window slots), test
+1,466 s and coverage 2 s. The EDA tools (Verilator 5.052,
 slang, Yosys with read_slang, eqy, SymbiYosys) are taken from the machine. `make coverage` reads
 the coverage files that `make test` leaves, so it runs after it. `make synth`,
 `make pnr` and the gate-level targets need the OpenROAD flow in `$FLOW_HOME`
@@ -202,17 +201,18 @@ The test totals, the MAC utilization, trap point and trap entry rows and the
 rows of `make mutants`, `make formal` and `make coverage` are read from the
 logs of one CI run, `bash .ci/run` on a clean clone of commit 15164bc, and
 the test totals, mutants and coverage rows again from the run on commit
-acb482b, which has this tree's RTL and testbench (with `make synth` running
-beside it). Later commits changed the README only. Between the two commits
-the RTL changed in the read select of `nvp_cmdq_regs`, which a one-off Yosys
-equivalence check proved equal to the one before, and in comments, and two top-level cases were
-added, so the figures of the other rows were not read again from the second
-run, whose cases all passed. The accuracy rows of the FIR, biquad,
+0e37e41, which has this tree's RTL and testbench. Later commits changed the
+README, the documents and the layout settings in `syn/config.mk` only.
+Between the two commits the RTL changed in the read select of
+`nvp_cmdq_regs`, which a one-off Yosys equivalence check proved equal to the
+one before, and in comments, and two top-level cases were added, so the
+figures of the other rows were not read again from the second run, whose
+cases all passed. The accuracy rows of the FIR, biquad,
 equalizer and FFT were read from the run on commit 15164bc. The other
 rows of `make test` keep their figures from the CI run on commit 766383b,
 before the bank registers of nvp_vrf and nvp_tcm, nvp_perm's drain changes,
 nvp_trap's registered outputs and the checks added since. Their cases passed
-in the runs on commits 15164bc and acb482b, and each fails when its target is missed, but
+in the runs on commits 15164bc and 0e37e41, and each fails when its target is missed, but
 their figures were not read again. The `make formal-induction` row ran
 outside CI on the RTL and harness of commit 1c67292, before nvp_trap's
 registered outputs. The `make synth` rows ran on commit acb482b and the
@@ -683,4 +683,4 @@ built yet, or a weakness that is known.
   enabled, so the specification contradicts itself there. A detection still
   pending when an interrupt, halt or abort trap is taken is dropped without a
   check, and a clear report for a tag the testbench does not hold is ignored.
-- CI took about 68 minutes on commit acb482b (its stages 4,045 s, with `make synth` beside it), against the ten minutes it aims at.
+- CI took about 40 minutes on commit 0e37e41 (its stages 2,368 s, alone on eight cores), against the ten minutes it aims at.
