@@ -98,8 +98,8 @@ endif
 # right halves of the columns stand 900 um apart. The core is sized at 35%
 # utilization, so that the four outer gaps stay about 300 um wide and the
 # channels between pairs about 100 um high. At 40% placement density the cells
-# of the middle gap still gathered in its middle third, so they are spread to
-# 25%, which leaves them room along the whole gap.
+# of the middle gap gathered in its middle third, with 50 um bins up to 47%
+# full, and detailed routing was slow to clear, so they are spread to 25%.
 ifeq ($(DESIGN_NAME),nvp_tcm)
 export NVP_BANK_CHANNEL_ROWS = 32
 export MACRO_PLACE_HALO = 10 10
