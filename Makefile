@@ -22,7 +22,7 @@ UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 KNOWN_FAILURES := $(strip $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1))
 
 .PHONY: all lint elab test units model-test fir-accuracy biquad-accuracy biquad-eq-accuracy mutants \
-  synth pnr pnr-irdrop pnr-drc pnr-drc-test clean coverage formal formal-proof formal-sim formal-induction
+  synth pnr pnr-unit pnr-irdrop pnr-drc pnr-drc-test clean coverage formal formal-proof formal-sim formal-induction
 all: lint elab test
 
 # Lint: Verilator -Wall and slang on the simulation build and on the shipped
@@ -340,21 +340,55 @@ synth:
 	$(PYTHON) syn/synth_report.py $(SYN_REPORTS)
 endif
 
-# Layout of one unit by the OpenROAD flow (outside CI): make pnr UNIT=nvp_count,
-# with NVP_PARAMS="Lanes 2" for a unit laid out at reduced size. The flow
-# writes under build/pnr-<unit>[-<parameters>], and syn/pnr_report.py reads its reports.
+# Layout by the OpenROAD flow (outside CI). make pnr lays out every unit at the
+# size below, then runs the synthesized netlist of make synth from X through
+# reset and through one FIR sample in Icarus, and fails if any of these fails.
+# Units past about 40,000 cells at full size are laid out at reduced size, the
+# lane-parallel units at two lanes and nvp_issue at two lanes and eight
+# registers. make pnr UNIT=nvp_count lays out one unit at its size here, and
+# NVP_PARAMS= on the command line gives another (NVP_PARAMS= alone is full
+# size). The flow writes under build/pnr-<unit>[-<parameters>].
+PNR_UNITS := nvp_count nvp_trap nvp_cmdq nvp_loop nvp_tcm nvp_issue nvp_vrf nvp_mac nvp_fma \
+  nvp_cordic nvp_perm nvp_lsu
+PNR_SIZE_nvp_issue := Lanes 2 Regs 8
+PNR_SIZE_nvp_vrf := Lanes 2
+PNR_SIZE_nvp_mac := Lanes 2
+PNR_SIZE_nvp_fma := Lanes 2
+PNR_SIZE_nvp_cordic := Lanes 2
+PNR_SIZE_nvp_perm := Lanes 2
+PNR_SIZE_nvp_lsu := Lanes 2
+PNR_PARAMS = $(if $(filter command line environment,$(origin NVP_PARAMS)),$(NVP_PARAMS),$(PNR_SIZE_$(UNIT)))
+PNR_SUMMARY := $(BUILD)/pnr-summary.txt
+
 PNR_WORK = $(CURDIR)/$(BUILD)/pnr-$(UNIT_SIZE)
 # Lines that use FLOW_MAKE start with +, because make only runs a line under -n
 # and hands it the jobserver when $(MAKE) is written in it directly.
 FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \
   DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT) WORK_HOME=$(PNR_WORK) NVP_PARAMS="$(NVP_PARAMS)"
+ifneq ($(UNIT),)
 pnr:
-	@[ -n "$(UNIT)" ] || { echo "make pnr needs UNIT=<module>"; exit 1; }
+	+$(MAKE) --no-print-directory pnr-unit UNIT=$(UNIT) NVP_PARAMS="$(PNR_PARAMS)"
+else
+# Every step runs even after a failure, and the summary lists each verdict
+pnr:
+	@mkdir -p $(BUILD) && rm -f $(PNR_SUMMARY)
+	+@$(foreach unit,$(PNR_UNITS),$(MAKE) --no-print-directory pnr-unit UNIT=$(unit) \
+	  NVP_PARAMS="$(PNR_SIZE_$(unit))" PNR_VERDICTS=$(PNR_SUMMARY) || echo "FAIL pnr $(unit) ($(or $(PNR_SIZE_$(unit)),full size))" \
+	  >> $(PNR_SUMMARY);)
+	+@$(MAKE) --no-print-directory gate-reset || echo "FAIL gate-reset" >> $(PNR_SUMMARY)
+	+@$(MAKE) --no-print-directory gate-fir GATE_FIR_SAMPLES=1 || echo "FAIL gate-fir" >> $(PNR_SUMMARY)
+	@echo "make pnr:"; cat $(PNR_SUMMARY)
+	@if grep -q "^FAIL" $(PNR_SUMMARY); then echo "FAIL pnr"; exit 1; fi
+	@echo "PASS pnr"
+endif
+
+pnr-unit:
+	@[ -n "$(UNIT)" ] || { echo "make pnr-unit needs UNIT=<module>"; exit 1; }
 	@grep -q "^module $(UNIT)\b" rtl/$(UNIT).sv 2>/dev/null || { echo "no unit $(UNIT) in rtl/"; exit 1; }
 	+$(FLOW_MAKE) NUM_CORES=$(JOBS) finish
 	+$(FLOW_MAKE) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run > /dev/null
 	+$(FLOW_MAKE) RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=pnr_timing run > /dev/null
-	$(PYTHON) syn/pnr_report.py $(UNIT) $(PNR_WORK)
+	@set -o pipefail; $(PYTHON) syn/pnr_report.py $(UNIT) $(PNR_WORK) | tee -a $(or $(PNR_VERDICTS),/dev/null)
 
 # Where the detailed routing violations of a layout lie (outside CI): make pnr-drc
 # UNIT=nvp_tcm, with REPORT= for another DRC report and DB= for another database.

@@ -143,21 +143,34 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -apply_ndr none
 # route estimate, so the routed paths are faster than the hold repair saw them,
 # and nvp_vrf lost about 0.8 ns of hold at the register file macros' write pins.
 # syn/route_hold.tcl repairs hold on the routed design with its extracted
-# parasitics and routes the changed nets again. nvp_vrf and nvp_loop use it,
-# and the other units' layouts in the README ran without it.
+# parasitics and routes the changed nets again. nvp_vrf, nvp_loop, nvp_tcm and
+# nvp_issue use it.
 ifeq ($(DESIGN_NAME),nvp_vrf)
 export LAYER_PARASITICS_FILE = $(NVP_ROOT)/syn/layer_rc.tcl
 endif
-ifneq ($(filter $(DESIGN_NAME),nvp_vrf nvp_loop),)
+ifneq ($(filter $(DESIGN_NAME),nvp_vrf nvp_loop nvp_tcm nvp_issue),)
 export POST_DETAIL_ROUTE_TCL = $(NVP_ROOT)/syn/route_hold.tcl
 export ROUTE_HOLD_SLACK_MARGIN = 0.1
 endif
 
+# Flat database
+# On the hierarchical database the SPEF read leaves the nets that cross a
+# module boundary without their wires, so the repairs there time them short.
 # The fetch inputs of nvp_loop reach the loop buffer macros' data pins through
-# two gates, and those pins ask for 0.78 ns of hold at the slow corner. On the
-# hierarchical database the hold repairs time the nets into the buffer's
-# wrapper without their wires and missed these paths, so nvp_loop is laid out
-# on the flat database.
-ifeq ($(DESIGN_NAME),nvp_loop)
+# two gates, and those pins ask for 0.78 ns of hold at the slow corner. The
+# hold repairs missed these paths on the hierarchical database and met them on
+# the flat one. nvp_vrf (A_ADDR of a bank macro) and nvp_tcm (A_DIN of bank 2)
+# missed hold in the same way at the macros of their bank wrappers, and
+# nvp_issue had only 0.07 ns of setup slack after global routing, timed there
+# without the wires between its submodules.
+ifneq ($(filter $(DESIGN_NAME),nvp_loop nvp_vrf nvp_tcm nvp_issue),)
 export OPENROAD_HIERARCHICAL = 0
+endif
+
+# nvp_issue's first layout left 28,851 violations after the first iteration of
+# detailed routing, so its cells are spread further, and the setup repair
+# aims 0.3 ns above zero for the wires that the spreading adds.
+ifeq ($(DESIGN_NAME),nvp_issue)
+export PLACE_DENSITY = 0.45
+export SETUP_SLACK_MARGIN = 0.3
 endif
