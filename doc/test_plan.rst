@@ -267,6 +267,41 @@ loaded machine ``reset_mid_fir`` took 22.4 s with the check and 22.0 s with a
 copy of the harness built without it, so the flips cost little beside the
 model and the other checkers.
 
+APB read select
+~~~~~~~~~~~~~~~
+
+PRDATA is selected by PADDR whenever PSEL is high and PWRITE low, so the value
+is due in the setup phase as well as the access phase, and it follows PADDR
+within the cycle. The specification gives no value for ``prdata_o`` with PSEL
+low or PWRITE high, and none is checked there. ``apb_read_phases`` brings the
+unit to the idle state of ``apb_map_state``, with the counters frozen, and
+compares single evaluations of ``prdata_o`` with the register map built from
+the reference model:
+
+- every offset read in random order with no idle cycle, in both phases;
+- in each of those cycles, PADDR moved for one evaluation to the offsets before
+  and after, one address bit away, a random word, and the same word with byte
+  offset bits set, which nvp_cmdq ignores ("Registers" in "Command queue");
+- every offset on PADDR within one setup phase and one access phase;
+- every offset read right after a write to the word above or below it;
+- in the phases of those writes, PWRITE lowered for each evaluation;
+- every offset read after one to three idle cycles, with PSEL raised for an
+  evaluation in every idle cycle, at every offset in one of them;
+- the whole map swept at the end, with the PROTn and WATCHn words the writes
+  changed.
+
+Reserved offsets are expected to read 0. The case fails as a test
+construction when fewer than 40 listed words hold a value that no other word
+holds, because a select that swaps two equal words would pass.
+
+Five faults were placed between the harness and nvp_top in a throwaway copy of
+``tb_top.sv``, and ``apb_read_phases`` failed on each: A0.BASE and A0.LENGTH
+swapped in the read select, the PSEL and PWRITE gate taken from flops, the
+select driven by the PADDR of the cycle before, PRDATA gated by PENABLE, and
+byte offset bits that move the select to the next word. ``apb_map_state``
+passed with the gate from flops, the PADDR of the cycle before and the byte
+offset fault, and ``apb_map_reset`` passed with all but the PENABLE gate.
+
 Sticky flags
 ~~~~~~~~~~~~
 
@@ -868,6 +903,9 @@ apb_map_state           Every word of the APB space with every writable
                         and after all-ones writes to every read-only and
                         unlisted offset, against the register map and the
                         reference model
+apb_read_phases         ``prdata_o`` against the register map in every cycle of
+                        reads and writes, back to back, after writes and after
+                        idle cycles (see "APB read select")
 ======================= ========================================================
 
 Each case prints its trap points by cause into ``build/top/results.txt``, and

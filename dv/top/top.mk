@@ -31,7 +31,7 @@ TOP_TESTS := fir biquad \
   fir_axi biquad_axi biquad_eq biquad_eq_axi permute_zip_odd fir_double_buffer biquad_double_buffer \
   axi_core_words_1 axi_core_words_2 axi_core_words_3 axi_core_words_4 axi_core_words_5 \
   axi_core_words_6 axi_reset_bytes loop_limits trap_levels \
-  trap_perm_drain lsu_rates lsu_store_hold apb_map_reset apb_map_state
+  trap_perm_drain lsu_rates lsu_store_hold apb_map_reset apb_map_state apb_read_phases
 
 # The longest cases start first, so that the parallel run ends with short ones
 TOP_LONG := trap_fir_piled trap_fir loop_limits trap_chained_reduction_loops trap_chained_reduction_vmvs \

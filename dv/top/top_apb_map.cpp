@@ -1,7 +1,9 @@
 // Top-level cases that read every word of the APB space
+#include <algorithm>
 #include <array>
 #include <cstdio>
 #include <memory>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -271,26 +273,34 @@ bool sweep(TopBench& bench, const MapImage& expected, const std::string& when) {
   return mismatches == 0;
 }
 
+void model_region(TopBench& bench, uint32_t n, const std::array<uint32_t, 3>& region) {
+  bench.model()->set_region(static_cast<int>(n),
+                            Region{region[0], region[1], (region[2] & NVP_PROT_ENABLE) != 0,
+                                   (region[2] & NVP_PROT_DENY_LOAD) != 0,
+                                   (region[2] & NVP_PROT_DENY_STORE) != 0});
+}
+
+void model_watchpoint(TopBench& bench, uint32_t n, const std::array<uint32_t, 3>& watch) {
+  bench.model()->set_watchpoint(static_cast<int>(n),
+                                Watchpoint{watch[0], watch[1], (watch[2] & NVP_WATCH_ENABLE) != 0,
+                                           (watch[2] & NVP_WATCH_ON_LOAD) != 0,
+                                           (watch[2] & NVP_WATCH_ON_STORE) != 0});
+}
+
 void write_host_words(TopBench& bench, const HostWords& words, MapState& state) {
   for (uint32_t n = 0; n < kRegions; n++) {
     const auto& region = words.region[n];
     bench.apb_write(NVP_REG_PROT_BASE(n), region[0]);
     bench.apb_write(NVP_REG_PROT_LIMIT(n), region[1]);
     bench.apb_write(NVP_REG_PROT_CONTROL(n), region[2]);
-    bench.model()->set_region(static_cast<int>(n),
-                              Region{region[0], region[1], (region[2] & NVP_PROT_ENABLE) != 0,
-                                     (region[2] & NVP_PROT_DENY_LOAD) != 0,
-                                     (region[2] & NVP_PROT_DENY_STORE) != 0});
+    model_region(bench, n, region);
   }
   for (uint32_t n = 0; n < kWatchpoints; n++) {
     const auto& watch = words.watch[n];
     bench.apb_write(NVP_REG_WATCH_ADDR(n), watch[0]);
     bench.apb_write(NVP_REG_WATCH_MASK(n), watch[1]);
     bench.apb_write(NVP_REG_WATCH_CONTROL(n), watch[2]);
-    bench.model()->set_watchpoint(static_cast<int>(n),
-                                  Watchpoint{watch[0], watch[1], (watch[2] & NVP_WATCH_ENABLE) != 0,
-                                             (watch[2] & NVP_WATCH_ON_LOAD) != 0,
-                                             (watch[2] & NVP_WATCH_ON_STORE) != 0});
+    model_watchpoint(bench, n, watch);
   }
   state.host = words;
 }
@@ -398,10 +408,11 @@ bool apb_map_reset(TopBench& bench, const Options&) {
   return passed && bench.failures() == 0;
 }
 
-bool apb_map_state(TopBench& bench, const Options&) {
+// Counted work, then the loop program trapped once and resumed to the end, with the map swept
+// while trapped and once idle. False when the run stops before the end of the loops.
+bool run_to_loop_end(TopBench& bench, MapState& state, bool& passed) {
   start(bench);
   bench.load(image_program(), Traffic{});
-  MapState state;
   // load() and append() enable TRAP and HALT for the harness's trap handler
   state.irq_enable = NVP_IRQ_TRAP | NVP_IRQ_HALT;
   write_host_words(bench, kFirstWords, state);
@@ -409,7 +420,6 @@ bool apb_map_state(TopBench& bench, const Options&) {
   // Counted work
   bench.apb_write(NVP_REG_COUNT_CTRL, NVP_COUNT_CTRL_CLEAR);
   const uint64_t clear_access = bench.cycle() - 1;
-  bool passed = true;
   for (uint32_t n = 0; n < kAregs; n++) {
     passed = run_alone(bench, {setab(n, kAregValues[n][1], kAregValues[n][2])}) && passed;
     passed = run_alone(bench, {seta(n, kAregValues[n][0])}) && passed;
@@ -503,6 +513,13 @@ bool apb_map_state(TopBench& bench, const Options&) {
   state.irq_status = NVP_IRQ_IDLE | (errors ? NVP_IRQ_ERROR : 0);
   take_committed(state, last);
   passed = sweep(bench, image_of(state), "idle after the loops") && passed;
+  return true;
+}
+
+bool apb_map_state(TopBench& bench, const Options&) {
+  MapState state;
+  bool passed = true;
+  if (!run_to_loop_end(bench, state, passed)) return false;
 
   // Every named bit of IRQ_EN, PROTn and WATCHn the other way, a new MODE, and writes that must
   // change nothing: MODE with VL out of range, COUNT_CTRL with FREEZE again, and unnamed bits
@@ -539,9 +556,219 @@ bool apb_map_state(TopBench& bench, const Options&) {
   return bench.finish() && passed;
 }
 
+
+// Read select
+
+// Listed words that hold a value no other word of the map holds. A select that swaps two of
+// them returns a wrong value.
+constexpr uint32_t kDistinctWords = 40;
+constexpr int kMaxGap = 3;
+
+// prdata_o against the map in single evaluations, with PADDR and, outside a read, PSEL and
+// PWRITE set for the evaluation alone. Each mismatch is printed, and a phase counts as one
+// failure.
+class SelectCheck {
+ public:
+  SelectCheck(TopBench& bench, const MapImage& expected) : bench_(bench), expected_(expected) {}
+
+  void set_image(const MapImage& expected) { expected_ = expected; }
+  void begin(const std::string& phase) {
+    phase_ = phase;
+    mismatches_ = 0;
+    first_.clear();
+  }
+  uint64_t evaluations() const { return evaluations_; }
+
+  void at(uint32_t addr, bool force_read, const char* cycle) {
+    const uint32_t actual = bench_.prdata_at(addr, force_read);
+    const uint32_t index = (addr & (4 * kMapWords - 1)) / 4;
+    evaluations_++;
+    if (!expected_.known[index] || actual == expected_.word[index]) return;
+
+    const std::string name = register_name(4 * index) + " (PADDR " + hex(addr) + ")";
+    if (mismatches_ == 0) first_ = name + " in " + cycle;
+    if (++mismatches_ <= kReportedMismatches) {
+      std::printf("read select, %s, %s: %s expected %s actual %s%s\n", phase_.c_str(), cycle,
+                  name.c_str(), hex(expected_.word[index]).c_str(), hex(actual).c_str(),
+                  likely_source(expected_, index, actual).c_str());
+    }
+  }
+
+  // The offset on PADDR, the offsets of the transfers before and after, a neighbour in the
+  // select tree, a random word and the same word with byte offset bits set
+  void around(uint32_t addr, uint32_t before, uint32_t after, bool force_read, const char* cycle) {
+    std::mt19937& rng = bench_.rng();
+    at(addr, force_read, cycle);
+    at(before, force_read, cycle);
+    at(after, force_read, cycle);
+    at(addr ^ (4u << rng() % 10), force_read, cycle);
+    at(4 * (rng() % kMapWords), force_read, cycle);
+    at(addr | (1 + rng() % 3), force_read, cycle);
+  }
+
+  void every_offset(bool force_read, const char* cycle) {
+    for (uint32_t index = 0; index < kMapWords; index++) at(4 * index, force_read, cycle);
+  }
+
+  bool end() {
+    if (mismatches_ > 0) {
+      bench_.fail(phase_ + ": " + std::to_string(mismatches_) +
+                  " evaluations of prdata_o differ from the register map, the first at " + first_);
+    }
+    return mismatches_ == 0;
+  }
+
+ private:
+  TopBench& bench_;
+  MapImage expected_;
+  std::string phase_;
+  std::string first_;
+  int mismatches_ = 0;
+  uint64_t evaluations_ = 0;
+};
+
+// One transfer driven a cycle at a time, with prdata_o checked in its setup and access phases.
+// During a write PWRITE is lowered for each evaluation, and the map is the one before the write.
+bool transfer(TopBench& bench, SelectCheck& check, bool write, uint32_t addr, uint32_t data,
+              uint32_t before, uint32_t after, bool every_offset = false) {
+  bench.apb_start(write, addr, data, 0xF);
+  check.around(addr, before, after, write, write ? "write setup phase" : "read setup phase");
+  if (every_offset) check.every_offset(write, write ? "write setup phase" : "read setup phase");
+  bench.tick();
+  check.around(addr, before, after, write, write ? "write access phase" : "read access phase");
+  if (every_offset) check.every_offset(write, write ? "write access phase" : "read access phase");
+  bench.tick();
+
+  if (bench.apb_busy()) {
+    bench.fail("APB transfer to " + hex(addr) + " still open after its access phase");
+    bench.apb_abort();
+    return false;
+  }
+  if (bench.apb_error()) {
+    bench.fail("PSLVERR on the APB " + std::string(write ? "write" : "read") + " of " + hex(addr));
+    return false;
+  }
+  return true;
+}
+
+std::vector<uint32_t> shuffled_offsets(std::mt19937& rng) {
+  std::vector<uint32_t> offsets(kMapWords);
+  for (uint32_t index = 0; index < kMapWords; index++) offsets[index] = 4 * index;
+  std::shuffle(offsets.begin(), offsets.end(), rng);
+  return offsets;
+}
+
+// A word for offset that changes no register, except a PROTn or WATCHn word, which takes the
+// random value
+uint32_t neighbour_word(const MapState& state, uint32_t offset, uint32_t random) {
+  switch (offset) {
+    case NVP_REG_CTRL: return random & ~kRequestBits;
+    case NVP_REG_ERROR: return random & ~kErrorBits;
+    case NVP_REG_FLAGS: return random & ~kFlagBits;
+    case NVP_REG_IRQ_STATUS: return random & ~kIrqBits;
+    case NVP_REG_IRQ_EN: return (random & ~kIrqBits) | (state.irq_enable & kIrqBits);
+    case NVP_REG_MODE: return (random & ~kModeBits) | (state.mode & kModeBits);
+    case NVP_REG_COUNT_CTRL:
+      return (random & ~(NVP_COUNT_CTRL_FREEZE | NVP_COUNT_CTRL_CLEAR)) | NVP_COUNT_CTRL_FREEZE;
+    default: return random;
+  }
+}
+
+// The map and the model after a write of a PROTn or WATCHn word
+void take_host_word(TopBench& bench, MapState& state, uint32_t offset, uint32_t value) {
+  const std::string name = register_name(offset);
+  if (name.rfind("PROT", 0) == 0) {
+    const uint32_t n = (offset - NVP_REG_PROT_BASE(0)) / 16;
+    state.host.region[n][offset % 16 / 4] = value;
+    model_region(bench, n, state.host.region[n]);
+  } else if (name.rfind("WATCH", 0) == 0) {
+    const uint32_t n = (offset - NVP_REG_WATCH_ADDR(0)) / 16;
+    state.host.watch[n][offset % 16 / 4] = value;
+    model_watchpoint(bench, n, state.host.watch[n]);
+  }
+}
+
+bool apb_read_phases(TopBench& bench, const Options&) {
+  MapState state;
+  bool passed = true;
+  if (!run_to_loop_end(bench, state, passed)) return false;
+  std::mt19937& rng = bench.rng();
+
+  // A map in which a swapped pair of offsets shows
+  MapImage image = image_of(state);
+  uint32_t distinct = 0;
+  for (uint32_t index = 0; index < kMapWords; index++) {
+    if (register_name(4 * index) == "unlisted" || image.word[index] == 0) continue;
+    const auto count = std::count(image.word.begin(), image.word.end(), image.word[index]);
+    if (count == 1) distinct++;
+  }
+  if (distinct < kDistinctWords) {
+    bench.fail("test construction: " + std::to_string(distinct) +
+               " listed words hold a value of their own, fewer than " +
+               std::to_string(kDistinctWords));
+  }
+  SelectCheck check(bench, image);
+
+  // Reads in random order with no idle cycle between them, every offset in one cycle of one of
+  // them
+  check.begin("reads back to back");
+  std::vector<uint32_t> order = shuffled_offsets(rng);
+  const size_t full = rng() % kMapWords;
+  for (size_t n = 0; n < order.size(); n++) {
+    const uint32_t before = order[n > 0 ? n - 1 : order.size() - 1];
+    const uint32_t after = order[n + 1 < order.size() ? n + 1 : 0];
+    if (!transfer(bench, check, false, order[n], 0, before, after, n == full)) return false;
+  }
+  passed = check.end() && passed;
+
+  // Each read right after a write to the word below or above it. The writes leave the map as it
+  // is, apart from new PROTn and WATCHn words.
+  check.begin("reads after writes to the next word");
+  order = shuffled_offsets(rng);
+  const size_t full_write = rng() % kMapWords;
+  for (size_t n = 0; n < order.size(); n++) {
+    const uint32_t offset = order[n];
+    const uint32_t neighbour = (offset + (rng() % 2 ? 4 : 4 * kMapWords - 4)) % (4 * kMapWords);
+    const uint32_t value = neighbour_word(state, neighbour, rng());
+    if (!transfer(bench, check, true, neighbour, value, offset, offset, n == full_write)) {
+      return false;
+    }
+    take_host_word(bench, state, neighbour, value);
+    image = image_of(state);
+    check.set_image(image);
+    if (!transfer(bench, check, false, offset, 0, neighbour, neighbour)) return false;
+  }
+  passed = check.end() && passed;
+
+  // Reads with one to three idle cycles before each, and PSEL raised for an evaluation in every
+  // idle cycle
+  check.begin("reads after idle cycles");
+  order = shuffled_offsets(rng);
+  const size_t full_idle = rng() % kMapWords;
+  for (size_t n = 0; n < order.size(); n++) {
+    const int gap = 1 + static_cast<int>(rng() % kMaxGap);
+    for (int cycle = 0; cycle < gap; cycle++) {
+      check.at(4 * (rng() % kMapWords), true, "idle cycle");
+      if (n == full_idle && cycle == 0) check.every_offset(true, "idle cycle");
+      bench.tick();
+    }
+    const uint32_t before = order[n > 0 ? n - 1 : order.size() - 1];
+    const uint32_t after = order[n + 1 < order.size() ? n + 1 : 0];
+    if (!transfer(bench, check, false, order[n], 0, before, after)) return false;
+  }
+  passed = check.end() && passed;
+
+  // Nothing above changed the map beyond the PROTn and WATCHn words
+  passed = sweep(bench, image, "after the read select phases") && passed;
+  std::printf("read select: %u listed words of their own, %llu evaluations of prdata_o\n", distinct,
+              static_cast<unsigned long long>(check.evaluations()));
+  return bench.finish() && passed;
+}
+
 }  // namespace
 
 void add_apb_map_cases(std::map<std::string, Case>& all) {
   all["apb_map_reset"] = apb_map_reset;
   all["apb_map_state"] = apb_map_state;
+  all["apb_read_phases"] = apb_read_phases;
 }

@@ -345,13 +345,7 @@ void TopBench::check_same_cycle_paths() {
     random[n] = (uint64_t{flip_rng_()} << 32 | flip_rng_()) & inputs_[n].mask;
   }
 
-#if VM_COVERAGE
-  static std::vector<std::vector<uint32_t>> counters;
-  for_each_counter_scope(*dut_->rootp, [&](auto& scope, size_t index) {
-    if (counters.size() <= index) counters.resize(index + 1);
-    save_counters(scope, counters[index]);
-  });
-#endif
+  save_coverage();
 
   auto replace = [&](uint64_t set, const uint64_t* values) {
     for (size_t n = 0; n < inputs_.size(); n++) {
@@ -408,9 +402,22 @@ void TopBench::check_same_cycle_paths() {
 
   replace(0, inputs);
   if (!moved(0).empty()) fail("outputs did not return after the inputs were put back");
+  restore_coverage();
+}
+
+void TopBench::save_coverage() {
 #if VM_COVERAGE
   for_each_counter_scope(*dut_->rootp, [&](auto& scope, size_t index) {
-    restore_counters(scope, counters[index]);
+    if (coverage_copy_.size() <= index) coverage_copy_.resize(index + 1);
+    save_counters(scope, coverage_copy_[index]);
+  });
+#endif
+}
+
+void TopBench::restore_coverage() {
+#if VM_COVERAGE
+  for_each_counter_scope(*dut_->rootp, [&](auto& scope, size_t index) {
+    restore_counters(scope, coverage_copy_[index]);
   });
 #endif
 }
@@ -717,6 +724,27 @@ void TopBench::apb_start(bool write, uint32_t addr, uint32_t data, uint32_t stro
   dut_->pprot_i = prot_rng_() & 7;
   apb_state_ = ApbState::kSetup;
   apb_done_ = false;
+}
+
+uint32_t TopBench::prdata_at(uint32_t addr, bool read) {
+  save_coverage();
+  const uint8_t psel = dut_->psel_i;
+  const uint8_t pwrite = dut_->pwrite_i;
+  const uint16_t paddr = dut_->paddr_i;
+  if (read) {
+    dut_->psel_i = 1;
+    dut_->pwrite_i = 0;
+  }
+  dut_->paddr_i = addr & 0xFFF;
+  dut_->eval();
+  const uint32_t data = dut_->prdata_o;
+
+  dut_->psel_i = psel;
+  dut_->pwrite_i = pwrite;
+  dut_->paddr_i = paddr;
+  dut_->eval();
+  restore_coverage();
+  return data;
 }
 
 void TopBench::apb_abort() {

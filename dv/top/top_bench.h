@@ -133,6 +133,9 @@ class TopBench {
   void apb_abort();
   uint32_t apb_rdata() const { return apb_rdata_; }
   bool apb_error() const { return apb_error_; }
+  // prdata_o of this cycle with PADDR at addr for one evaluation, and with PSEL high and PWRITE
+  // low when read is set. The inputs and the coverage counters are put back.
+  uint32_t prdata_at(uint32_t addr, bool read);
 
   // Register file and TCM backdoor
   bool backdoor_ready();
@@ -190,6 +193,8 @@ class TopBench {
   void sample();
   void drive();
   void check_same_cycle_paths();
+  void save_coverage();
+  void restore_coverage();
   void check_reset_window();
   void check_commit_state();
   void fill_memory(const nvp::Program& program, nvp::Model& scratch);
@@ -247,6 +252,7 @@ class TopBench {
   std::mt19937 flip_rng_;
   std::mt19937 prot_rng_;
   uint64_t path_checks_ = 0;
+  std::vector<std::vector<uint32_t>> coverage_copy_;
 
   uint32_t skip_low_ = 0;
   uint32_t skip_high_ = 0;
