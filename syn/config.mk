@@ -120,6 +120,17 @@ endif
 # on the edge of a die sized for their cells.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# The layout of nvp_cmdq missed setup at the slow corner by 0.077 ns on the
+# same-cycle APB read, after +0.31 ns at global routing, and a NOR3 of the
+# read select drove a wire with a 1.9 ns slew there. So the unit repairs setup
+# to 0.5 ns of margin, and syn/cmdq_io.tcl keeps its APB ports together on the
+# top edge, so that the select is placed next to them. Without it, a
+# floorplan-only pin placement split those ports between two edges.
+ifeq ($(DESIGN_NAME),nvp_cmdq)
+export SETUP_SLACK_MARGIN = 0.5
+export IO_CONSTRAINTS = $(NVP_ROOT)/syn/cmdq_io.tcl
+endif
+
 # The clock tree gives its root nets (clk_i and the net after the first
 # buffer) a rule of double spacing, and with the port pins one track apart the
 # clk_i pin broke that rule against its neighbours, which detailed routing
