@@ -171,7 +171,11 @@ module nvp_cmdq_regs
   // The offsets never overlap, so each group of registers selects its own
   // word, zero outside the group, and the groups are ORed. That keeps the
   // same-cycle read path a few selects deep without a select per bit and
-  // source.
+  // source. PSEL and PWRITE gate each group's decode rather than PRDATA, so
+  // their paths run through the OR as well. Gated at the output, those short
+  // paths took hold delay cells on the last gates, which the long PADDR paths
+  // share.
+  logic read_enable;
   logic [31:0] read_base;
   logic [31:0] read_loop;
   logic [31:0] read_addr;
@@ -180,39 +184,43 @@ module nvp_cmdq_regs
   logic [31:0] read_check;
   logic [31:0] read_data;
 
+  assign read_enable = psel_i && !pwrite_i;
+
   // Control, status, trap record and FILL
   always_comb begin
     read_base = '0;
-    unique case (offset)
-      NVP_REG_ID: read_base = {NVP_ID_MAGIC, NVP_ID_VERSION, 4'b0, 8'(NVP_RESULT_SLOTS)};
-      NVP_REG_STATUS: begin
-        read_base[5:0] = {result_wait_i, quiescent, halted_i, trapped_i, idle, busy};
-      end
-      NVP_REG_ERROR: read_base[3:0] = error_q;
-      NVP_REG_FLAGS: read_base[4:0] = flags_q;
-      NVP_REG_IRQ_EN: read_base[3:0] = irq_en_q;
-      NVP_REG_IRQ_STATUS: read_base[3:0] = irq_status_q;
-      NVP_REG_MODE: read_base[$bits(nvp_mode_t)-1:0] = mode_i;
-      NVP_REG_TRAP_CAUSE: read_base = trap_cause_i;
-      NVP_REG_TRAP_POS: read_base = trap_pos_i;
-      NVP_REG_TRAP_SCALAR: read_base = trap_scalar_i;
-      NVP_REG_FILL: read_base[8:0] = {filling_i, 1'b0, fill_i};
-      NVP_REG_COUNT_CTRL: read_base[0] = count_frozen_i;
-      default: ;
-    endcase
+    if (read_enable) begin
+      unique case (offset)
+        NVP_REG_ID: read_base = {NVP_ID_MAGIC, NVP_ID_VERSION, 4'b0, 8'(NVP_RESULT_SLOTS)};
+        NVP_REG_STATUS: begin
+          read_base[5:0] = {result_wait_i, quiescent, halted_i, trapped_i, idle, busy};
+        end
+        NVP_REG_ERROR: read_base[3:0] = error_q;
+        NVP_REG_FLAGS: read_base[4:0] = flags_q;
+        NVP_REG_IRQ_EN: read_base[3:0] = irq_en_q;
+        NVP_REG_IRQ_STATUS: read_base[3:0] = irq_status_q;
+        NVP_REG_MODE: read_base[$bits(nvp_mode_t)-1:0] = mode_i;
+        NVP_REG_TRAP_CAUSE: read_base = trap_cause_i;
+        NVP_REG_TRAP_POS: read_base = trap_pos_i;
+        NVP_REG_TRAP_SCALAR: read_base = trap_scalar_i;
+        NVP_REG_FILL: read_base[8:0] = {filling_i, 1'b0, fill_i};
+        NVP_REG_COUNT_CTRL: read_base[0] = count_frozen_i;
+        default: ;
+      endcase
+    end
   end
 
   // Loop levels
   always_comb begin
     read_loop = '0;
     for (int level = 0; level < NVP_LOOP_LEVELS; level++) begin
-      if (offset == NVP_REG_LOOP0 + 12'(LevelStride * level)) begin
+      if (read_enable && offset == NVP_REG_LOOP0 + 12'(LevelStride * level)) begin
         read_loop[NVP_COUNT_W:0] = {loop_i[level].active, loop_i[level].remaining};
       end
-      if (offset == NVP_REG_LOOP0 + 12'(LevelStride * level + 4)) begin
+      if (read_enable && offset == NVP_REG_LOOP0 + 12'(LevelStride * level + 4)) begin
         read_loop[NVP_LOOPBUF_W-1:0] = loop_i[level].start;
       end
-      if (offset == NVP_REG_LOOP0 + 12'(LevelStride * level + 8)) begin
+      if (read_enable && offset == NVP_REG_LOOP0 + 12'(LevelStride * level + 8)) begin
         read_loop[NVP_LOOPBUF_W-1:0] = loop_i[level].last;
       end
     end
@@ -223,9 +231,15 @@ module nvp_cmdq_regs
     read_addr  = '0;
     read_bound = '0;
     for (int n = 0; n < NVP_AREGS; n++) begin
-      if (offset == NVP_REG_AREG0 + 12'(AregStride * n)) read_addr = areg_i[n].addr;
-      if (offset == NVP_REG_AREG0 + 12'(AregStride * n + 4)) read_bound = areg_i[n].base;
-      if (offset == NVP_REG_AREG0 + 12'(AregStride * n + 8)) read_bound = areg_i[n].length;
+      if (read_enable && offset == NVP_REG_AREG0 + 12'(AregStride * n)) begin
+        read_addr = areg_i[n].addr;
+      end
+      if (read_enable && offset == NVP_REG_AREG0 + 12'(AregStride * n + 4)) begin
+        read_bound = areg_i[n].base;
+      end
+      if (read_enable && offset == NVP_REG_AREG0 + 12'(AregStride * n + 8)) begin
+        read_bound = areg_i[n].length;
+      end
     end
   end
 
@@ -233,14 +247,14 @@ module nvp_cmdq_regs
   always_comb begin
     read_count = '0;
     for (int n = 0; n < NVP_COUNTERS; n++) begin
-      if (offset == NVP_REG_COUNT0 + 12'(4 * n)) read_count = count_i[n];
+      if (read_enable && offset == NVP_REG_COUNT0 + 12'(4 * n)) read_count = count_i[n];
     end
   end
 
   // Protection regions and watchpoints
   always_comb begin
     read_check = '0;
-    if (prot_hit) begin
+    if (read_enable && prot_hit) begin
       unique case (block_word)
         WordBase:  read_check = prot_q[prot_index].base;
         WordLimit: read_check = prot_q[prot_index].limit;
@@ -252,7 +266,7 @@ module nvp_cmdq_regs
       endcase
     end
 
-    if (watch_hit) begin
+    if (read_enable && watch_hit) begin
       unique case (block_word)
         WordBase:  read_check = watch_q[watch_index].addr;
         WordLimit: read_check = watch_q[watch_index].mask;
@@ -267,7 +281,7 @@ module nvp_cmdq_regs
 
   assign read_data = read_base | read_loop | read_addr | read_bound | read_count | read_check;
 
-  assign prdata_o  = psel_i && !pwrite_i ? read_data : '0;
+  assign prdata_o  = read_data;
 
   // Write decode
   logic write_ctrl;
