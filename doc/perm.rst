@@ -342,8 +342,8 @@ last input when no grant or horizon stall comes in between.
 Area
 ----
 
-``make synth UNIT=nvp_perm`` counts 60,967 cells (3,616 of them flops):
-34,613 in nvp_perm_buffer, 14,360 in nvp_perm_reduce and 11,994 in the rest of
+``make synth UNIT=nvp_perm`` counts 66,349 cells (3,717 of them flops):
+35,033 in nvp_perm_buffer, 13,667 in nvp_perm_reduce and 17,649 in the rest of
 the unit. The buffer's 2,048 data flops and the crossbar make up most of
 nvp_perm_buffer.
 
@@ -352,8 +352,8 @@ register is then eight groups of ``Lanes`` elements, and the buffer, crossbar
 and reduction tree shrink to match. Only the eight-lane build is specified and
 tested, and at fewer lanes a slide amount, butterfly distance, element index
 or VL past the smaller register just follows the same index arithmetic. At
-two lanes, ``make synth UNIT=nvp_perm NVP_PARAMS="Lanes 2"`` counts 16,320
-cells (1,562 of them flops), 5,090 in nvp_perm_buffer and 3,928 in
+two lanes, ``make synth UNIT=nvp_perm NVP_PARAMS="Lanes 2"`` counts 17,588
+cells (1,668 of them flops), 5,079 in nvp_perm_buffer and 3,841 in
 nvp_perm_reduce.
 
 Limitations

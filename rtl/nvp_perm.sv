@@ -54,6 +54,7 @@ module nvp_perm
 
   localparam int unsigned Outputs = NVP_PERM_OUTPUTS;
   localparam int unsigned OutputW = NVP_PERM_OUTPUT_W;
+  localparam int unsigned Quads = Outputs / 4;
   localparam int unsigned CountW = NVP_GROUP_W + 1;
   localparam int unsigned ValueDepth = NVP_RESULT_SLOTS;
 
@@ -68,6 +69,40 @@ module nvp_perm
   localparam int unsigned DrainCycles = 4;
 
   typedef logic [CountW-1:0] count_t;
+
+  // Lowest set bit, found in the lowest group of four and in each group side
+  // by side. Written over all sixteen bits, it was mapped to a chain.
+  function automatic logic [Outputs-1:0] lowest(logic [Outputs-1:0] bits);
+    logic [  Quads-1:0] any;
+    logic [  Quads-1:0] first;
+    logic [Outputs-1:0] onehot;
+    for (int q = 0; q < Quads; q++) begin
+      any[q] = bits[4*q+:4] != '0;
+    end
+    for (int q = 0; q < Quads; q++) begin
+      first[q] = any[q] && (any & Quads'((1 << q) - 1)) == '0;
+    end
+    for (int j = 0; j < Outputs; j++) begin
+      onehot[j] = first[j/4] && bits[j] && (bits[4*(j/4)+:4] & 4'((1 << (j % 4)) - 1)) == '0;
+    end
+    return onehot;
+  endfunction
+
+  function automatic logic [Lanes-1:0] slide_keeps_vs2(nvp_perm_e func, logic [NVP_VL_W-1:0] vl,
+                                                       logic [NVP_VL_W-1:0] amount,
+                                                       logic [NVP_GROUP_W-1:0] group);
+    logic signed [NVP_VL_W+1:0] wrap;
+    logic [Lanes-1:0] keeps;
+    wrap = $signed((NVP_VL_W + 2)'(vl)) - $signed((NVP_VL_W + 2)'(amount));
+    for (int lane = 0; lane < Lanes; lane++) begin
+      unique case (func)
+        NVP_PERM_VSLUP: keeps[lane] = $signed((NVP_VL_W + 2)'({group, LaneW'(lane)})) >= wrap;
+        NVP_PERM_VSLDN: keeps[lane] = NVP_VL_W'({group, LaneW'(lane)}) < amount;
+        default: keeps[lane] = 1'b0;
+      endcase
+    end
+    return keeps;
+  endfunction
 
   typedef struct packed {
     nvp_tag_t tag;
@@ -89,6 +124,7 @@ module nvp_perm
   /* verilator lint_on UNUSEDSIGNAL */
   nvp_perm_e in_func;
   nvp_perm_ins_t in_ins;
+  nvp_perm_ins_t in_keep_ins;
   logic [NVP_VL_W-1:0] in_amount;
   logic stale_now;
   logic stale_record;
@@ -97,6 +133,7 @@ module nvp_perm
   logic in_pair;
   logic [Lanes-1:0] in_used_vs1;
   logic [Lanes-1:0] in_used_vs2;
+  logic [Lanes-1:0] in_take_vs2;
   logic [Lanes-1:0] main_used;
   logic [Lanes-1:0][31:0] main_data;
   logic room;
@@ -108,19 +145,27 @@ module nvp_perm
 
   // Current instruction
   logic ins_active_q;
+  logic reduction_q;
   logic ins_open;
   nvp_perm_ins_t ins_q;
   count_t arrived_q;
+  count_t arrived_d;
   logic [Outputs-1:0] pending_q;
+  logic [Outputs-1:0] pending_d;
   logic [Outputs-1:0] pending_init;
   logic [Outputs-1:0][NVP_GROUP_W-1:0] need_q;
   logic [Outputs-1:0][NVP_GROUP_W-1:0] need_d;
+  logic [Outputs-1:0][NVP_GROUP_W-1:0] need_init;
+  logic [Outputs-1:0] have_q;
+  logic [Outputs-1:0] have_d;
   logic drop_ins;
   logic all_in;
 
   // Draining instruction, whose inputs are all in
   nvp_perm_ins_t drain_q;
   logic [Outputs-1:0] drain_pending_q;
+  logic [Outputs-1:0] drain_pending_d;
+  logic draining_q;
   logic draining;
   logic stays;
   logic may_hand_over;
@@ -146,13 +191,16 @@ module nvp_perm
   logic [Outputs-1:0] ready;
   logic [Outputs-1:0] candidates;
   logic pick_drain;
+  nvp_perm_ins_t pick_ins_q;
   nvp_perm_ins_t pick_ins;
+  logic results_in;
   logic [Outputs-1:0] pick_onehot;
   logic [OutputW-1:0] pick_index;
   logic pick_valid;
   logic pick;
   logic pick_second;
   logic [NVP_GROUP_W-1:0] pick_group;
+  nvp_perm_source_t [Outputs-1:0][Lanes-1:0] output_source;
   nvp_perm_source_t [Lanes-1:0] source;
   logic [Lanes-1:0][31:0] gathered;
   write_t pick_write;
@@ -210,6 +258,7 @@ module nvp_perm
     in_ins.groups = opnd_grp_i.disp.groups;
     in_ins.last_mask = opnd_grp_i.disp.last_mask;
     in_ins.amount = (in_amount > opnd_grp_i.disp.mode.vl) ? opnd_grp_i.disp.mode.vl : in_amount;
+    in_ins.wrap = opnd_grp_i.disp.mode.vl - in_ins.amount;
     in_ins.distance = uop.imm[2:0];
     in_ins.elem = NVP_ELEM_W'(uop.imm[ElemW-1:0]);
     in_ins.scalar = uop.scalar0;
@@ -218,7 +267,7 @@ module nvp_perm
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       for (int g = 0; g < NVP_GROUPS; g++) begin
-        need_d[k*NVP_GROUPS+g] = nvp_perm_need(in_ins, k[0], NVP_GROUP_W'(g), LaneW);
+        need_init[k*NVP_GROUPS+g] = nvp_perm_need(in_ins, k[0], NVP_GROUP_W'(g), LaneW);
         pending_init[k*NVP_GROUPS+g] = (CountW'(g) < opnd_grp_i.disp.groups) &&
                                        ((k == 0) ? uop.wr_vd : uop.wr_vd1);
       end
@@ -229,26 +278,36 @@ module nvp_perm
   assign in_buffered = nvp_perm_buffered(in_func);
   assign in_pair = nvp_perm_paired(in_func);
 
+  // The kept rule takes the slide amount before it is clipped to VL. An amount
+  // above VL keeps the same elements either way, and the clip stays off the
+  // path into the buffer.
   always_comb begin
+    in_keep_ins = in_ins;
+    in_keep_ins.amount = in_amount;
     for (int lane = 0; lane < Lanes; lane++) begin
-      in_used_vs1[lane] = nvp_perm_used(in_ins, 1'b0,
+      in_used_vs1[lane] = nvp_perm_used(in_keep_ins, 1'b0,
                                         NVP_ELEM_W'({opnd_grp_i.group, LaneW'(lane)}));
-      in_used_vs2[lane] = nvp_perm_used(in_ins, 1'b1,
+      in_used_vs2[lane] = nvp_perm_used(in_keep_ins, 1'b1,
                                         NVP_ELEM_W'({opnd_grp_i.group, LaneW'(lane)}));
     end
   end
+
+  // Lanes of a slide that keep VS2
+  // A slide keeps VS2 from element VL-s up (VSLUP) or below element s (VSLDN).
+  // This select steers the data of every buffer entry, so we find it with one
+  // compare per lane instead of the kept rule's adders, for both sources of s
+  // before choosing one. In a lane that keeps an element it agrees with the
+  // kept rule.
+  assign in_take_vs2 = (uop.src == NVP_SRC_SCAL) ?
+      slide_keeps_vs2(in_func, opnd_grp_i.disp.mode.vl, uop.scalar0[6:0], opnd_grp_i.group) :
+      slide_keeps_vs2(in_func, opnd_grp_i.disp.mode.vl, uop.imm, opnd_grp_i.group);
 
   // The main part of a group is VS1. An unpaired function keeps at most one of
   // VS1 and VS2 per lane, so its main part holds whichever is kept.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (in_pair) begin
-        main_used[lane] = in_used_vs1[lane];
-        main_data[lane] = opnd_data_i[0][lane];
-      end else begin
-        main_used[lane] = in_used_vs1[lane] || in_used_vs2[lane];
-        main_data[lane] = in_used_vs1[lane] ? opnd_data_i[0][lane] : opnd_data_i[1][lane];
-      end
+      main_used[lane] = in_pair ? in_used_vs1[lane] : in_used_vs1[lane] || in_used_vs2[lane];
+      main_data[lane] = in_take_vs2[lane] ? opnd_data_i[1][lane] : opnd_data_i[0][lane];
     end
   end
 
@@ -262,14 +321,14 @@ module nvp_perm
   assign in_stale = stale_now || stale_record;
   assign all_in = arrived_q == count_t'(ins_q.groups);
   assign ins_open = ins_active_q && !(all_in && pending_q == '0 && !vmvs_q);
-  assign draining = drain_pending_q != '0;
+  assign draining = draining_q;
 
   // A VMVS or a reduction stays where it is, since its clears or its
   // reduction result belong to the current instruction. An incoming reduction
   // also waits for an empty drain, so that its first write is not held behind
   // it. The drain can still hold outputs after a VMVS that took over from a
   // writing instruction has closed.
-  assign stays = vmvs_q || nvp_perm_reduction(ins_q.func) || nvp_perm_reduction(in_func);
+  assign stays = vmvs_q || reduction_q || nvp_perm_reduction(in_func);
   assign may_hand_over = ins_active_q && all_in && !draining && !stays;
   assign first_wait = (ins_open && !may_hand_over) || (draining && nvp_perm_reduction(in_func));
 
@@ -307,47 +366,88 @@ module nvp_perm
   );
 
   // Instruction state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ins_active_q <= 1'b0;
-      ins_q <= '0;
-      arrived_q <= '0;
-      pending_q <= '0;
-      need_q <= '0;
-    end else begin
-      if (pick && !pick_drain) begin
-        pending_q <= pending_q & ~pick_onehot;
-      end
-      if (take) begin
-        arrived_q <= count_t'(opnd_grp_i.group) + 1'b1;
-      end
-      if (drop_ins) begin
-        ins_active_q <= 1'b0;
-        pending_q <= '0;
-      end else if (ins_active_q && !ins_open) begin
-        ins_active_q <= 1'b0;
-      end
-      if (start) begin
-        ins_active_q <= 1'b1;
-        ins_q <= in_ins;
-        arrived_q <= count_t'(opnd_grp_i.group) + 1'b1;
-        pending_q <= pending_init;
-        need_q <= need_d;
-      end
+  always_comb begin
+    pending_d = pending_q;
+    if (pick && !pick_drain) begin
+      pending_d = pending_q & ~pick_onehot;
+    end
+    if (drop_ins) begin
+      pending_d = '0;
+    end
+    if (start) begin
+      pending_d = pending_init;
+    end
+  end
+
+  assign arrived_d = (start || take) ? count_t'(opnd_grp_i.group) + 1'b1 : arrived_q;
+  assign need_d = start ? need_init : need_q;
+
+  // Pending outputs whose highest input group is in, a cycle ahead of the
+  // pick, so that the pick starts from flops.
+  always_comb begin
+    for (int j = 0; j < Outputs; j++) begin
+      have_d[j] = pending_d[j] && (count_t'(need_d[j]) < arrived_d);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ins_active_q <= 1'b0;
+      reduction_q <= 1'b0;
+      ins_q <= '0;
+      arrived_q <= '0;
+      pending_q <= '0;
+      need_q <= '0;
+      have_q <= '0;
+    end else begin
+      arrived_q <= arrived_d;
+      pending_q <= pending_d;
+      need_q <= need_d;
+      have_q <= have_d;
+      if (drop_ins) begin
+        ins_active_q <= 1'b0;
+      end else if (ins_active_q && !ins_open) begin
+        ins_active_q <= 1'b0;
+      end
+      if (start) begin
+        ins_active_q <= 1'b1;
+        reduction_q <= nvp_perm_reduction(in_func);
+        ins_q <= in_ins;
+      end
+    end
+  end
+
+  always_comb begin
+    drain_pending_d = drain_pending_q;
+    if (drop_drain) begin
+      drain_pending_d = '0;
+    end else if (hand_over) begin
+      drain_pending_d = pending_q & ~(pick ? pick_onehot : '0);
+    end else if (pick && pick_drain) begin
+      drain_pending_d = drain_pending_q & ~pick_onehot;
+    end
+  end
+
+  // The drain flag and the record of the instruction that picks next have
+  // flops of their own, so that no drain select sits at the head of the path
+  // into the crossbar.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       drain_q <= '0;
       drain_pending_q <= '0;
-    end else if (drop_drain) begin
-      drain_pending_q <= '0;
-    end else if (hand_over) begin
-      drain_q <= ins_q;
-      drain_pending_q <= pending_q & ~(pick ? pick_onehot : '0);
-    end else if (pick && pick_drain) begin
-      drain_pending_q <= drain_pending_q & ~pick_onehot;
+      draining_q <= 1'b0;
+      pick_ins_q <= '0;
+    end else begin
+      if (hand_over && !drop_drain) begin
+        drain_q <= ins_q;
+      end
+      drain_pending_q <= drain_pending_d;
+      draining_q <= drain_pending_d != '0;
+      if (drain_pending_d != '0) begin
+        pick_ins_q <= (hand_over && !drop_drain) ? ins_q : drain_q;
+      end else begin
+        pick_ins_q <= start ? in_ins : ins_q;
+      end
     end
   end
 
@@ -387,23 +487,23 @@ module nvp_perm
   // below the output group itself, so the destination group has issued and
   // its ready bit is clear before we write it. The drain goes first, and
   // every output it holds is ready.
-  always_comb begin
-    for (int j = 0; j < Outputs; j++) begin
-      ready[j] = pending_q[j] && (count_t'(need_q[j]) < arrived_q) &&
-          (!nvp_perm_reduction(ins_q.func) || reduce_done);
-    end
-  end
+  assign results_in = !reduction_q || reduce_done;
+  assign ready = have_q & {Outputs{results_in}};
 
   assign pick_drain = draining;
   assign candidates = pick_drain ? drain_pending_q : ready;
-  assign pick_ins = pick_drain ? drain_q : ins_q;
-  assign pick_onehot = candidates & ~(candidates - 1'b1);
+  assign pick_ins = pick_ins_q;
   assign pick_valid = candidates != '0;
+
+  // The lowest candidate is found in the drain and in the current
+  // instruction's outputs straight from their flops, and the drain flag and
+  // the reduction's done choose between the two afterwards.
+  assign pick_onehot = pick_drain ? lowest(drain_pending_q) : results_in ? lowest(have_q) : '0;
 
   always_comb begin
     pick_index = '0;
-    for (int j = Outputs - 1; j >= 0; j--) begin
-      if (candidates[j]) pick_index = OutputW'(j);
+    for (int j = 0; j < Outputs; j++) begin
+      if (pick_onehot[j]) pick_index = pick_index | OutputW'(j);
     end
   end
 
@@ -411,11 +511,32 @@ module nvp_perm
   assign pick_group = pick_index[NVP_GROUP_W-1:0];
   assign pick = pick_valid && write_free && !(pick_drain ? drop_drain : drop_ins);
 
+  // Sources of every output
+  // We work out the sources of all outputs beside the pick and select one set
+  // with the pick's one-hot. The pick and the source rule in series were the
+  // longest path into the crossbar at eight lanes.
+  for (genvar j = 0; j < Outputs; j++) begin : g_output
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+      assign output_source[j][lane] = nvp_perm_source(
+          pick_ins, j >= NVP_GROUPS, NVP_ELEM_W'({NVP_GROUP_W'(j), LaneW'(lane)})
+      );
+    end
+  end
+
+  // Each bit is one OR over the outputs, which maps to a tree. Written as a
+  // loop of ORs it became a chain of sixteen gates.
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_pick_lane
+    for (genvar b = 0; b < $bits(nvp_perm_source_t); b++) begin : g_bit
+      logic [Outputs-1:0] column;
+      for (genvar j = 0; j < Outputs; j++) begin : g_output
+        assign column[j] = pick_onehot[j] && output_source[j][lane][b];
+      end
+      assign source[lane][b] = |column;
+    end
+  end
+
   // Gather
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    assign source[lane] = nvp_perm_source(pick_ins, pick_second,
-                                          NVP_ELEM_W'({pick_group, LaneW'(lane)}));
-
     // The source rule flags VS2 at bit NVP_ELEM_W at any lane count, so we
     // move the flag down next to the element bits of a smaller register.
     assign buffer_index[lane] = {source[lane].index[NVP_ELEM_W], source[lane].index[ElemW-1:0]};
@@ -442,7 +563,7 @@ module nvp_perm
         pick_ins.last_mask[Lanes-1:0] : '1;
     pick_write.last = pick_drain ? (drain_pending_q & ~pick_onehot) == '0 :
         (pending_q & ~pick_onehot) == '0 && all_in;
-    pick_write.sat = !pick_drain && nvp_perm_reduction(ins_q.func) && reduce_saturated;
+    pick_write.sat = !pick_drain && reduction_q && reduce_saturated;
   end
 
   // Write stage
@@ -472,8 +593,10 @@ module nvp_perm
     end
   end
 
+  // The data loads whenever the write stage is free, picked or not, which
+  // keeps the squash compare off the enables of its flops.
   always_ff @(posedge clk_i) begin
-    if (pick) begin
+    if (write_free) begin
       write_data_q <= gathered;
     end
   end
@@ -658,6 +781,8 @@ module nvp_perm
   `NVP_ASSERT(NoWriteOfSquashed, !(write_leave && squash_i.valid) || (write_keep == write_q.mask))
 
   // input order
+  `NVP_ASSERT(KeptDataSide, !opnd_valid_i || in_pair ||
+              ((in_take_vs2 & in_used_vs1) == '0 && (in_used_vs2 & ~in_take_vs2) == '0))
   `NVP_ASSERT(InGroupOrder,
               !take || (opnd_grp_i.tag == ins_q.tag && count_t'(opnd_grp_i.group) == arrived_q))
   `NVP_ASSERT(FirstWhenClosed, !start || !ins_open || may_hand_over)
@@ -671,9 +796,16 @@ module nvp_perm
       !(squash_i.valid && ins_active_q && squash_i.tag == ins_q.tag) || (ins_q.func == NVP_PERM_VMVS))
 
   // every output group once, after its destination group issued
+  `NVP_ASSERT(PickLowest, pick_onehot == (candidates & ~(candidates - 1'b1)))
   `NVP_ASSERT(PickPending, !pick || pick_drain || $onehot(pick_onehot & pending_q))
   `NVP_ASSERT(PickAfterIssue, !pick || pick_drain || (count_t'(pick_group) < arrived_q))
   `NVP_ASSERT(PickInRange, !pick || (count_t'(pick_group) < count_t'(pick_ins.groups)))
+  `NVP_ASSERT(DrainFlag, draining_q == (drain_pending_q != '0))
+  `NVP_ASSERT(ReductionFlag, reduction_q == nvp_perm_reduction(ins_q.func))
+  for (genvar j = 0; j < Outputs; j++) begin : g_have_check
+    `NVP_ASSERT(HaveFlag, have_q[j] == (pending_q[j] && count_t'(need_q[j]) < arrived_q))
+  end
+  `NVP_ASSERT(PickRecord, pick_ins_q == (draining ? drain_q : ins_q))
   `NVP_ASSERT(DrainOlder, !(draining && ins_active_q) || nvp_older(drain_q.tag, ins_q.tag))
   `NVP_ASSERT(DoneAfterLastPick,
               !done_q.valid || !(ins_active_q && ins_q.tag == done_q.tag && pending_q != '0))

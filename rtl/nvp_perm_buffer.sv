@@ -164,9 +164,13 @@ module nvp_perm_buffer
     end
   end
 
+  // Each side's lowest free slot takes that side's data in every cycle, and
+  // write_i only decides whether entries are taken. A free slot holds nothing
+  // that an output reads, and this way the enables of the entry flops come
+  // from the taken bits alone instead of from the input handshake.
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < Slots; s++) begin
-      if (side_write[s%2] && side_slot[s%2] == slot_t'(s)) begin
+      if (free[s] && side_slot[s%2] == slot_t'(s)) begin
         entry_q[s] <= side_data[s%2];
       end
     end

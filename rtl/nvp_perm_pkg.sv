@@ -41,6 +41,7 @@ package nvp_perm_pkg;
     logic [NVP_GROUP_W:0] groups;
     logic [NVP_LANES-1:0] last_mask;
     logic [NVP_VL_W-1:0] amount;
+    logic [NVP_VL_W-1:0] wrap;
     logic [2:0] distance;
     logic [NVP_ELEM_W-1:0] elem;
     logic [31:0] scalar;
@@ -172,18 +173,23 @@ package nvp_perm_pkg;
     return used && inside_vl;
   endfunction
 
-  // Source of element i of VD (second clear) or VD+1 (second set)
+  // Source of element i of VD (second clear) or VD+1 (second set). The unit
+  // applies this rule to all outputs at once with i a constant, so the slides
+  // and VUNZIP compare and add i to record fields side by side instead of in
+  // series, and the slides take VL less the amount from the record (wrap).
   function automatic nvp_perm_source_t nvp_perm_source(nvp_perm_ins_t ins, logic second,
                                                        logic [NVP_ELEM_W-1:0] i);
     nvp_perm_source_t source;
     logic [7:0] vl;
     logic [7:0] amount;
+    logic [7:0] wrap;
     logic [7:0] at;
     logic [7:0] stride;
     logic partner;
 
     vl = 8'(ins.vl);
     amount = 8'(ins.amount);
+    wrap = 8'(ins.wrap);
     stride = 8'd1 << ins.distance;
     partner = (8'(i) & stride) != '0;
     source = '0;
@@ -194,12 +200,15 @@ package nvp_perm_pkg;
         if (8'(i) >= amount) begin
           at = 8'(i) - amount;
         end else begin
-          at = vl - amount + 8'(i) + 8'd64;
+          at = 8'(i) + 8'd64 + wrap;
         end
       end
       NVP_PERM_VSLDN: begin
-        at = 8'(i) + amount;
-        if (at >= vl) at = at - vl + 8'd64;
+        if (8'(i) >= wrap) begin
+          at = 8'(i) + 8'd64 - wrap;
+        end else begin
+          at = 8'(i) + amount;
+        end
       end
       NVP_PERM_VZIP: begin
         at = 8'(i) + (second ? vl : 8'd0);
@@ -207,7 +216,7 @@ package nvp_perm_pkg;
       end
       NVP_PERM_VUNZIP: begin
         at = {1'b0, i, second};
-        if (at >= vl) at = at - vl + 8'd64;
+        if (at >= vl) at = at + 8'd64 - vl;
       end
       NVP_PERM_VBFLY: begin
         if (!second) begin

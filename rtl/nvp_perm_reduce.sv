@@ -96,11 +96,13 @@ module nvp_perm_reduce
   endfunction
 
   // Lane values
+  // A lane past VL leaves the pair's value to the other lane, or to the
+  // identity when both are past VL. Combined with a lane value, the identity
+  // gives that value back, so the mask and the operation's identity are
+  // applied after the first adder instead of in front of it.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (!mask_i[lane]) begin
-        lane_value[lane] = identity(op_i);
-      end else if (q15_i) begin
+      if (q15_i) begin
         lane_value[lane].wide   = wide_t'($signed(data_i[lane][31:16]));
         lane_value[lane].narrow = narrow_t'($signed(data_i[lane][15:0]));
       end else begin
@@ -109,7 +111,12 @@ module nvp_perm_reduce
       end
     end
     for (int k = 0; k < Level1; k++) begin
-      level1_d[k] = combine(lane_value[2*k], lane_value[2*k+1], op_i);
+      unique case (mask_i[2*k+:2])
+        2'b11:   level1_d[k] = combine(lane_value[2*k], lane_value[2*k+1], op_i);
+        2'b01:   level1_d[k] = lane_value[2*k];
+        2'b10:   level1_d[k] = lane_value[2*k+1];
+        default: level1_d[k] = identity(op_i);
+      endcase
     end
   end
 
