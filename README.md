@@ -72,7 +72,8 @@ make formal    # SymbiYosys on issue, register file and trap at two lanes and tw
 make formal-induction     # induction of the read and write properties at four window slots, with and without traps, one sby task per property (not in CI)
 make synth     # OpenROAD flow synthesis for IHP SG13G2, slow-corner timing and the worst path between each pair of units (not in CI)
 make synth UNIT=nvp_mac   # one unit alone through the same flow, cells as flops and the rest
-make pnr UNIT=nvp_count   # layout of one unit (not in CI); NVP_PARAMS="Lanes 2" for a reduced size
+make pnr                  # layout of every unit at its size below, then gate-reset and one FIR sample on the netlist of make synth (not in CI)
+make pnr UNIT=nvp_perm    # one unit at its layout size (not in CI); NVP_PARAMS="Lanes 4" for another, NVP_PARAMS= for full size
 make pnr-irdrop UNIT=nvp_cordic NVP_PARAMS="Lanes 2"   # static IR drop of a finished layout at a uniform activity (not in CI)
 make pnr-drc UNIT=nvp_tcm  # where the detailed routing violations lie: by type and layer, at macro pins, power grid, ports, over macros, per channel, densest tiles, nets (not in CI); REPORT= and DB= for other files
 make pnr-drc-test         # the reader above on a four-bank layout made in seconds and a hand-written report (not in CI)
@@ -95,60 +96,57 @@ and the PDK in `$PDK_ROOT`, and the gate-level targets the netlist that `make
 synth` writes. The whole-design `make synth` took about 58 minutes on commit
 acb482b, beside a CI run. A unit alone takes seconds to minutes.
 
-Layout runs unit by unit, because the design (about 920,000 cells) is far
-past the 40,000 cells up to which one layout run is practical here. nvp_count
-and nvp_trap were laid out at full size on earlier trees (rows under
-"Measured results"). The plan
-is to lay out nvp_loop and nvp_tcm at full size and the lane-parallel units
-(nvp_mac, nvp_fma, nvp_cordic, nvp_perm, nvp_vrf) at two lanes, where each
-lane's datapath is the one the eight-lane build repeats, so that its paths
-and routing density stand for the full unit. nvp_issue barely shrinks with
-the lanes and is taken at two lanes and eight registers (41,789 cells in
-`make synth UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"`). nvp_lsu is
-taken at two lanes (49,583 cells in
-`make synth UNIT=nvp_lsu NVP_PARAMS="Lanes 2"`), where its 16 bank queues
-alone keep it above 40,000 cells. Release 1.0 waits until every unit's layout
-passes on one tree, so it is not declared.
+`make pnr` lays out every unit from one config (`syn/config.mk`) and one SDC
+(`syn/nvp.sdc`), one after another at `JOBS` threads, and then runs the
+netlist of `make synth` from X through reset (`make gate-reset`) and through
+one sample of the FIR kernel (`make gate-fir GATE_FIR_SAMPLES=1`) in Icarus,
+so `make synth` comes first. Every step runs even after one has failed, and
+the target prints each verdict and fails if any step failed. A unit passes
+when `syn/pnr_report.py` finds every net routed, no detailed routing
+violation, and no negative setup or hold slack at the slow or the fast corner
+on the final netlist linked flat with its SPEF (`syn/pnr_timing.tcl`).
 
-The table gives each unit's latest layout as it ended. The rows ran on
-commit 5c744a9 (nvp_mac), d98ee34 (nvp_cordic, nvp_issue), 0cb897e
-(nvp_perm), cb94bf2 (nvp_fma), 1c67292 (nvp_vrf), 22d721f (nvp_lsu),
-7223dab (nvp_loop), 5e58402 (nvp_cmdq) or 37bdf88 (nvp_tcm), two at a time
-at four threads each, with nothing larger than one unit's tests beside them,
-except nvp_lsu, nvp_tcm and nvp_loop, which ran alone at eight threads. For each of
-these units the RTL, `syn/nvp.sdc` and its settings in `syn/config.mk` are
-those of this tree, except where the row says that the RTL changed after it:
-nvp_perm (the squash drain). On this tree the RTL of nvp_cmdq differs from
-commit 5e58402, and that of nvp_tcm from commit 37bdf88, only in comments.
-`syn/bank_macros.tcl` places the banks of nvp_vrf as before when
-`NVP_BANK_CHANNEL_ROWS` and `NVP_BANK_MIDDLE_GAP` are not set. A finished run
-is read by `syn/pnr_report.py` at the end of its log, which since commit
-c8317ba takes the slacks from the final netlist linked flat with its SPEF
-(`syn/pnr_timing.tcl`). The nvp_mac row was read on the hierarchical
-database, where the SPEF read leaves the nets between modules without their
-wires (see the known issues), so its setup slack is likely optimistic, and
-that run was not kept. For a run that was stopped, the figures are the
-flow's own from its global routing report or the metrics of its last
-finished stage, and they are no result. nvp_count was laid out at full size
-on an earlier tree, and its row is under "Measured results". Its RTL has not
-changed since the commit that recorded that row. nvp_trap's RTL changed on
-this tree (the horizon and the squash from flops), and its layout on this
-RTL (commit 5b919cd, 13,886 cells after global routing, +0.571 ns of setup
-slack there) was stopped in the first iteration of detailed routing with
-8,789 violations, to free the machine for CI.
+The design (about 955,000 cells) is far past the 40,000 cells up to which one
+layout run is practical here, so it is laid out unit by unit. nvp_count,
+nvp_trap, nvp_cmdq, nvp_loop and nvp_tcm are laid out at full size. The
+lane-parallel units (nvp_mac, nvp_fma, nvp_cordic, nvp_perm, nvp_vrf) and
+nvp_lsu are laid out at two lanes, where each lane's datapath is the one the
+eight-lane build repeats, and nvp_issue, which barely shrinks with the lanes,
+at two lanes and eight registers (41,789 cells in `make synth UNIT=nvp_issue
+NVP_PARAMS="Lanes 2 Regs 8"`). Paths that cross the lanes are shorter at two
+lanes, though. nvp_perm's crossbar then gathers from 16 entries instead of 64
+and its reduction tree has one level instead of three, so a two-lane pass
+does not show that the eight-lane unit meets the clock (known issues). `make
+pnr UNIT=nvp_perm` lays out one unit at its size above, and `NVP_PARAMS=` on
+the command line sets another (left empty, full size). Release 1.0 waits
+until every unit's layout passes on one tree, so it is not declared.
+
+The table gives each unit's latest layout at the size `make pnr` uses, with
+the commit it ran on. A row stands for this tree while the unit's RTL,
+`syn/nvp.sdc` and the unit's settings in `syn/config.mk` are those of its
+commit, and each row says whether they are. Layouts ran two at a time at four
+threads each, with nothing larger than one unit's tests beside them, except
+where a row says it ran alone at eight threads. The nvp_mac row was read on
+the hierarchical database, where the SPEF read leaves the nets between modules
+without their wires (see the known issues), so its setup slack is likely
+optimistic, and that run was not kept. `syn/bank_macros.tcl` places the banks
+of nvp_vrf as before when `NVP_BANK_CHANNEL_ROWS` and `NVP_BANK_MIDDLE_GAP`
+are not set.
 
 | Unit and size | Cells | Area | Utilization | Setup, slow / fast | Hold, slow / fast | DRC | Unrouted nets | State | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| nvp_mac, two lanes | 47,984 | 606,499 um2 | 48% | +4.516 / +7.005 ns | +0.379 / +0.100 ns | 0 | 0 | this tree, finished, passed, slacks read on the hierarchical database | `make pnr UNIT=nvp_mac NVP_PARAMS="Lanes 2"` |
-| nvp_perm, two lanes | 19,773 | 247,283 um2 | 48% | +3.156 / +6.110 ns | +0.374 / +0.150 ns | 0 | 0 | commit 0cb897e, RTL before the four-cycle squash drain of this tree, finished, passed | `make pnr UNIT=nvp_perm NVP_PARAMS="Lanes 2"` |
-| nvp_vrf, two lanes | 51,534 | 1,105,145 um2 | 50% | +1.782 / +5.229 ns | +0.062 / -0.302 ns | 0 | 0 | this tree (commit 1c67292), with the bank registers, finished, failed on hold at the fast corner. The hold repair after routing (`syn/route_hold.tcl`) found -0.117 ns on the hierarchical database, repaired it to +0.102 ns and routed again, but the flat timing of the final netlist finds -0.302 ns at `A_ADDR` of a bank macro (known issues). Route stage 96 minutes | `make pnr UNIT=nvp_vrf NVP_PARAMS="Lanes 2"` |
-| nvp_tcm, full size | 61,383 | 5,130,905 um2 | 36% | +1.473 / +6.223 ns | -0.059 / -0.017 ns | 0 | 0 | this tree (commit 37bdf88), the left and right halves of the bank columns 900 um apart, 35% core utilization and 0.25 placement density, finished, failed on hold at both corners on data pins of bank 2's macros, three at the slow corner and two at the fast (known issues). Global routing without overflow. Detailed routing went from 72,542 violations after its first iteration to 0 after its eighth, in 28 minutes, and took 43 minutes with the antenna repairs; the whole run 85 minutes, alone at eight threads. The attempt before on this RTL (commit 8e0ffb3, 0.40 placement density) was stopped in the second iteration of detailed routing | `make pnr UNIT=nvp_tcm JOBS=8` |
-| nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | this tree, finished, passed on the second attempt, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic NVP_PARAMS="Lanes 2"` |
-| nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma NVP_PARAMS="Lanes 2"` |
-| nvp_issue, two lanes and eight registers | 41,789 before placement | | | +0.07 ns after global routing | | 28,851 after the first iteration | | this tree, global routing without overflow, stopped in the second iteration of detailed routing after 57 minutes of it, when the time set for layouts ran out | `make pnr UNIT=nvp_issue NVP_PARAMS="Lanes 2 Regs 8"` |
-| nvp_cmdq, full size | 26,594 | 375,662 um2 | 53% | -0.077 / +4.491 ns | +0.455 / +0.125 ns | 0 | 0 | this tree (commit 5e58402), finished, failed on setup at the slow corner by 0.077 ns on the same-cycle APB read from `paddr_i[3]` to `prdata_o[20]` (known issues). After global routing the worst setup slack was +0.31 ns on the same kind of path. Detailed routing 71 minutes. The attempt before, on commit 15164bc with the read select as one chain, missed by 0.006 ns | `make pnr UNIT=nvp_cmdq` |
-| nvp_lsu, two lanes | 64,108 | 886,173 um2 | 51% | +0.813 / +4.996 ns | +0.360 / +0.055 ns | 0 | 0 | this tree (commit 22d721f), finished, passed, alone at eight threads (detailed routing 85 minutes, whole run 108 minutes). `syn/pnr_timing.tcl` reports 596 drivers without parasitics | `make pnr UNIT=nvp_lsu NVP_PARAMS="Lanes 2" JOBS=8` |
-| nvp_loop, full size | 51,556 | 909,941 um2 | 44% | +1.097 / +5.494 ns | +0.071 / +0.106 ns | 0 | 0 | this tree (commit 7223dab, 35% core utilization, the flat database and the hold repair after routing), finished, passed, alone at eight threads. After detailed routing the extracted hold slack was -0.216 ns over 44 endpoints, and `syn/route_hold.tcl` repaired it with four hold buffers to +0.102 ns and routed the changed nets again. Route stage with the antenna repairs and the hold repair 46 minutes, whole run 70 minutes. Of the two attempts before on this RTL, the one on the hierarchical database (commit 3dab444) missed hold by 0.381 ns at the loop buffer macros' data pins, and the one at 40% core utilization (commit 15164bc) stopped in its first global route on GRT-0183, a fault of the router (known issues) | `make pnr UNIT=nvp_loop JOBS=8` |
+ROW_COUNT
+| nvp_trap, full size | 13,886 | 165,874 um2 | 46% | +1.406 / +6.586 ns | +0.419 / +0.163 ns | 0 | 0 | commit e2d110a, the RTL and settings of this tree, finished, passed, alone at eight threads. Detailed routing went from 6,960 violations after its second iteration to 0 after its fifth, and the route stage took 28 minutes. The attempt before on this RTL was stopped in detailed routing | `make pnr UNIT=nvp_trap` |
+| nvp_cmdq, full size | 26,484 | 374,574 um2 | 53% | +0.671 / +4.795 ns | +0.436 / +0.093 ns | 0 | 0 | commit de8b9b3, the RTL and settings of this tree (PSEL and PWRITE gate the read select's decode, the APB ports on the top edge, setup repaired to 0.5 ns of margin), finished, passed. +0.52 ns after global routing. Route stage 57 minutes. The two attempts before, with PRDATA gated at the output, missed setup by 0.077 ns (commit 5e58402) and 0.006 ns (commit 15164bc) on the same-cycle APB read | `make pnr UNIT=nvp_cmdq` |
+| nvp_loop, full size | 51,556 | 909,941 um2 | 44% | +1.097 / +5.494 ns | +0.071 / +0.106 ns | 0 | 0 | commit 7223dab, the RTL and settings of this tree (35% core utilization, the flat database and the hold repair after routing), finished, passed, alone at eight threads. After detailed routing the extracted hold slack was -0.216 ns over 44 endpoints, and `syn/route_hold.tcl` repaired it with four hold buffers to +0.102 ns and routed the changed nets again. Route stage with the antenna repairs and the hold repair 46 minutes, whole run 70 minutes. Of the two attempts before on this RTL, the one on the hierarchical database (commit 3dab444) missed hold by 0.381 ns at the loop buffer macros' data pins, and the one at 40% core utilization (commit 15164bc) stopped in its first global route on GRT-0183, a fault of the router (known issues) | `make pnr UNIT=nvp_loop` |
+| nvp_tcm, full size | 61,388 | 5,132,054 um2 | 36% | +1.652 / +6.198 ns | +0.178 / +0.101 ns | 0 | 0 | commit e9a834e, the RTL and settings of this tree (the left and right halves of the bank columns 900 um apart, 35% core utilization, 0.25 placement density, the flat database and the hold repair after routing), finished, passed. Detailed routing went from 72,713 violations after its first iteration to 3,648 after its fourth and 0 after its fifteenth. The extracted hold slack after detailed routing was -0.048 ns, and `syn/route_hold.tcl` repaired it with 22 hold buffers. Route stage 115 minutes, the flow's final report 28 minutes (9.0 GB), whole run 177 minutes. The attempt before on this RTL (commit 37bdf88, on the hierarchical database, alone at eight threads) missed hold by 0.059 ns at the slow corner on `A_DIN` of bank 2's macros | `make pnr UNIT=nvp_tcm` |
+| nvp_issue, two lanes and eight registers | 47,655 | 646,375 um2 | 48% | +0.822 / +5.894 ns | +0.390 / +0.065 ns | 0 | 0 | commit b6521cf, the RTL and settings of this tree (the flat database, 0.45 placement density, setup repaired to 0.3 ns of margin), finished, passed, alone at eight threads until its detailed routing was at its third iteration. +0.35 ns after global routing. Detailed routing went from 42,775 violations after its first iteration to 2,850 after its fourth and 0 after its eighth; route stage 78 minutes, whole run 101 minutes. The attempt before, on the hierarchical database at 0.60 placement density, had +0.07 ns after global routing and was stopped in detailed routing | `make pnr UNIT=nvp_issue` |
+| nvp_vrf, two lanes | 51,462 | 1,105,408 um2 | 50% | +1.627 / +5.203 ns | +0.412 / +0.097 ns | 0 | 0 | commit e9a834e, the RTL and settings of this tree (the bank registers, the flat database, the hold repair after routing), finished, passed. +2.20 ns after global routing. Detailed routing went from 44,086 violations after its first iteration to 2,305 after its fourth and 0 after its eighth. The extracted hold slack after detailed routing was +0.097 ns, so the hold repair there had nothing to do. Route stage 114 minutes, whole run 141 minutes. The attempt before on this RTL (commit 1c67292, on the hierarchical database) missed hold by 0.302 ns at the fast corner on `A_ADDR` of a bank macro | `make pnr UNIT=nvp_vrf` |
+| nvp_mac, two lanes | 47,984 | 606,499 um2 | 48% | +4.516 / +7.005 ns | +0.379 / +0.100 ns | 0 | 0 | commit 5c744a9, the RTL and settings of this tree, finished, passed, slacks read on the hierarchical database, not laid out again since `make pnr` times the flat netlist | `make pnr UNIT=nvp_mac` |
+| nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, the RTL and settings of this tree, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma` |
+| nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | commit d98ee34, the RTL and settings of this tree, finished, passed on the second attempt, slacks read again on the final netlist linked flat, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic` |
+ROW_PERM
+| nvp_lsu, two lanes | 64,108 | 886,173 um2 | 51% | +0.813 / +4.996 ns | +0.360 / +0.055 ns | 0 | 0 | commit 22d721f, the RTL and settings of this tree, finished, passed, alone at eight threads (detailed routing 85 minutes, whole run 108 minutes). `syn/pnr_timing.tcl` reports 596 drivers without parasitics | `make pnr UNIT=nvp_lsu` |
 
 ## Features that work
 
@@ -260,7 +258,6 @@ registered outputs. The `make synth` rows ran on commit acb482b and the
 | Paths between units, for each of the 88 ordered pairs that a path connects, before placement at the slow corner, on commit acb482b: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | every pair passes, the tightest nvp_cmdq to nvp_issue (+0.028 ns, four hops), then nvp_vrf to nvp_issue (+0.577 ns, four hops), nvp_issue to nvp_trap (+1.471 ns, four hops) and nvp_issue to nvp_cmdq (+1.531 ns, four hops). The paths from nvp_trap's horizon start at its flops (`u_commit/horizon_o`) | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` |
 | Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (835 of 841) and 99.2% of branches (1,151 of 1,160); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/100%, nvp_vrf 100/100%, packages 100/92.9%; all 112 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
 | Layout of nvp_count alone at 64 MHz (earlier tree) | 4,588 cells, 58,302 um2 at 49% utilization; setup +7.23 ns slow and +9.78 ns fast, hold +0.53 ns slow and +0.11 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_count` |
-| Layout of nvp_trap alone at 64 MHz (earlier tree) | 13,088 cells, 163,174 um2 at 47% utilization; setup +2.241 ns slow and +6.209 ns fast, hold +0.381 ns slow and +0.102 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_trap` |
 | Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on commit 15164bc) | every control output low during reset and known after it, 38 cycles; the netlist compiles in 75 s at 9.3 GB and runs in 68 s at 3.3 GB | every control output known | `make gate-reset` |
 | FIR program on the netlist of `make synth` on the tree before the four-slot rotator and the nvp_tcm slot plan change, ports only, one sample of the 64-sample block | passed, 10,951 cycles in 84 minutes beside other jobs; cycle counts and MAC use (2,064 of 2,241 by COUNT1 / COUNT0) equal to the RTL run, which the target checks; every TCM word written (128) equal to the model | bit-exact | `make gate-fir GATE_FIR_SAMPLES=1` |
 | nvp_count's netlist in lockstep with its RTL in Verilator (PDK cell models with their delayed nets tied to the pins, zero delay; earlier tree, recorded at commit b9d427a, before the last change to `dv/gate/gate.mk`, and nvp_count's RTL has not changed since) | 20,000 random cycles equal at every output; two netlist faults planted on copies as deliberate test bugs were caught | equal every cycle | `make gate-count-verilator` |
@@ -270,39 +267,36 @@ registered outputs. The `make synth` rows ran on commit acb482b and the
 Each line is a test that fails, a target that is missed, a feature that is not
 built yet, or a weakness that is known.
 
-- Layout: nvp_mac, nvp_cordic, nvp_fma and nvp_lsu (two lanes each) passed
-  with the RTL of this tree, nvp_fma on commit cb94bf2 and nvp_lsu on commit
-  22d721f. nvp_count passed on an earlier tree with the RTL it has now.
-  nvp_vrf (two lanes) finished with 0 DRC errors and +1.782 ns of setup
-  slack at the slow corner, but missed hold by 0.302 ns at the fast corner.
-  nvp_issue (two lanes, eight registers) and nvp_trap (full size, on its new
-  RTL) were stopped in detailed routing without a result. nvp_perm's row
-  (passed) is from RTL before the longer squash drain of this tree (four
-  cycles in place of three), and it has not been laid out again. nvp_loop
-  passed on its third attempt on the RTL of this tree, laid out on the flat
-  database. nvp_cmdq had two attempts on this RTL, and neither passed.
-  nvp_tcm had two, and the second finished with 0 DRC errors but missed hold
-  by 0.059 ns.
-  Detailed routing is the long stage: at four threads, two
-  layouts at a time, it took 51 minutes for nvp_fma, 52 for nvp_cordic, 53
-  for nvp_vrf (and 43 more for the routes after the hold repair and the
-  antenna repairs), 71 for nvp_cmdq and 119 for nvp_loop (on the
-  hierarchical database) with their antenna repairs, and at eight threads,
-  alone, 85 minutes for nvp_lsu, 43 for nvp_tcm and 46 for nvp_loop with the
-  hold repair after routing.
-- Layout of nvp_cmdq misses setup at the slow corner by 0.077 ns (commit
-  5e58402), on the same-cycle APB read from `paddr_i[3]` to `prdata_o[20]`,
-  which the specification allows 7.8 ns between the port budgets. Before
-  placement the path takes 2.35 ns (OpenSTA on the unit's netlist at the
-  slow corner). After routing it takes 7.6 ns: two hold delay cells (1.43 ns)
-  sit on the last gates of the read select, which the short paths from
-  `psel_i` and `pwrite_i` to `prdata_o` share, because the hold repair meets
-  the 0.2 ns minimum port delays there, and a NOR3 drives a long wire with a
-  1.9 ns slew (1.63 ns). The best figure is -0.006 ns, on commit 15164bc with
-  the read select as one chain of selects, where the same path failed. Not
-  tried: gating PRDATA with PSEL and PWRITE ahead of the select tree, so that
-  the hold cells of the short paths stay off the long one, and placing the
-  APB ports together.
+- Layout: `make pnr` as a whole has not run on one tree. Each unit's row in
+  the layout table ran on its own commit, and the rows of nvp_mac,
+  nvp_cordic, nvp_fma, nvp_lsu and nvp_loop are from earlier commits with
+  the RTL and settings of this tree. The nvp_mac row was read on the
+  hierarchical database and has not been timed on the flat netlist that
+  `make pnr` reads now. `make gate-reset` ran last on the netlist of commit
+  15164bc and `make gate-fir` on an earlier tree (rows under "Measured
+  results"), and neither has run on this tree's netlist. From the run times
+  in the table, the layouts one after another take about 15 hours on eight
+  cores. Detailed routing is the long stage: at four threads, two layouts at
+  a time, it took 51 minutes for nvp_fma, 52 for nvp_cordic, 57 for
+  nvp_cmdq, 114 for nvp_vrf and 115 for nvp_tcm with their antenna and hold
+  repairs, and at eight threads, alone, 85 minutes for nvp_lsu, 46 for
+  nvp_loop and 28 for nvp_trap.
+- Layout of nvp_perm at full size: an eight-lane layout (`make pnr
+  UNIT=nvp_perm NVP_PARAMS=`, 66,440 cells at 42% utilization) on commit
+  e2d110a finished with 0 DRC errors and every net routed but missed setup
+  at the slow corner by 0.047 ns (hold +0.380 / +0.151 ns, fast setup
+  +6.012 ns). Its logs were not kept, so its failing path is not known. It
+  took 3.2 hours at eight threads, 2.8 of them in detailed routing. The RTL
+  since shortens the paths that are longer at eight lanes than at two. By
+  OpenSTA at the slow corner on the netlist of `make synth UNIT=nvp_perm`
+  before placement, the crossbar into `wr_data_o` went from +7.63 to
+  +9.21 ns of slack, the inputs into the staging buffer from +6.02 to
+  +6.83 ns and into the reduction's first stage from +6.85 to +7.55 ns, and
+  the worst paths are now the input to output paths from `opnd_grp_i` to
+  `opnd_ready_o` (+5.84 ns, +5.57 ns before) and from `horizon_i` to
+  `wrreq_o` (+6.40 ns). The unit grew from 60,922 to 66,349 cells at full
+  size (budget 90,000). The eight-lane unit has not been laid out on this
+  RTL, so that it now meets the clock is not shown.
 - Layout of nvp_loop: the router fault GRT-0183 (heap underflow during 3D
   maze routing) stopped the first global route of the attempt at 40% core
   utilization. The OpenROAD project has reported it ("Underflow error after
@@ -313,51 +307,10 @@ built yet, or a weakness that is known.
   their wires, and on the hold repair after routing. The flow's final report
   there lists one net over the maximum slew and nine over the maximum
   capacitance.
-- Layout of nvp_vrf on commit 1c67292: the worst hold path at the fast corner
-  runs from the read word register `rd_word_q[17]` through two hold cells to
-  `A_ADDR[5]` of a bank macro, which asks for 0.478 ns of hold, with the SDC's
-  extra 0.4 ns of hold uncertainty at the macro clock pins. The macro's clock
-  arrives 0.234 ns after the flop's in the flat timing. The hold repair after
-  routing (`syn/route_hold.tcl`) times the hierarchical database, where the
-  SPEF read leaves the nets that cross a module boundary without their wires,
-  among them the nets into each bank's wrapper, and it ended at +0.102 ns.
-  That the missing wires explain the whole difference is likely but was not
-  checked. The next attempt is to lay out nvp_vrf with a flat database
-  (`OPENROAD_HIERARCHICAL` off), so that every repair times the nets as the
-  final report does. The bank registers took setup at the slow corner from
-  -1.420 ns to +1.782 ns. The final SPEF names 20-odd antenna diodes that
-  the final netlist does not hold, and `syn/pnr_timing.tcl` reports 1,431
-  drivers without parasitics, which was not checked against the unit's input
-  ports.
-- Layout of nvp_tcm misses hold (commit 37bdf88): -0.059 ns at the slow
-  corner on `A_DIN[1]` of both macros of bank 2 and -0.008 ns on `A_DIN[12]`
-  of the first, and -0.017 ns at the fast corner on the two `A_DIN[1]` pins.
-  Each path runs from the bank's core write data flop (`core_wdata_q`)
-  through two NAND2 gates of the write data select to the pin, which asks for
-  0.79 ns of hold at the slow corner. The hold repair after global routing
-  ended with every endpoint at its 0.2 ns margin or more, timed on the
-  hierarchical database with the wire estimate. The flow's own final report,
-  also on the hierarchical database, where the SPEF read leaves the nets
-  that cross a module boundary without their wires (see "Layout figures"
-  below), gives -0.28 ns over 234 endpoints. Setup passes with
-  +1.473 ns, on the AXI slave's slot plan into `bank_en_o`. The flow's final
-  report also lists 20 nets over the maximum slew (worst 2.76 ns against
-  2.51 ns), each from a gate to the buffer of an output port, and one over
-  its maximum capacitance. The attempt before on this RTL, with 0.40
-  placement density (commit 8e0ffb3), was stopped 30 minutes into detailed
-  routing, at 64,925 violations 60% through its second iteration. With the
-  cells spread to 0.25 the densest 50 um bin of the middle gap held 36% after
-  detailed placement, against 47% in that attempt, and detailed routing, run
-  to its end, dropped from 40,079 violations to 3,707 in its fourth iteration
-  and to 0 in its eighth. Two attempts on older RTL, whose macro pin flops
-  took the asynchronous reset, failed on the floorplan: with the banks in
-  columns of back-to-back pairs the hold buffers at the macro pins of banks 4
-  and 12 could not be placed (DPL-0036), and with the two macros of a bank
-  facing each other across a channel and the columns evenly spaced, detailed
-  routing was stopped at 67,031 violations after its second iteration. The
-  best figure is that of the run above. Not tried: the flat database and the
-  hold repair after routing (`syn/route_hold.tcl`) for nvp_tcm, with which
-  nvp_loop passed.
+- Layout of nvp_vrf: `syn/pnr_timing.tcl` reports 1,432 drivers without
+  parasitics on the final netlist of commit e9a834e (1,431 on commit
+  1c67292), which was not checked against the unit's input ports, and the
+  final SPEF names antenna diodes that the final netlist does not hold.
 - nvp_vrf is over its cell budget: `make synth UNIT=nvp_vrf` counts 93,777
   cells (13,025 flops) against 70,000, where it had 66,700 before the bank
   registers. The bank registers add 1,112 flops, and the third collector
@@ -416,7 +369,8 @@ built yet, or a weakness that is known.
   flat. `make pnr` now times the flat netlist (`syn/pnr_timing.tcl`). The
   flow's own final report and the hold repair after routing in
   `syn/route_hold.tcl` still time the hierarchical database, except in the
-  layout of nvp_loop, which runs on the flat database.
+  layouts of nvp_loop, nvp_vrf, nvp_tcm and nvp_issue, which run on the flat
+  database.
 - Layout of nvp_perm: the first run finished with four DRC errors, two
   Metal2 spacing errors each reported twice, between the `clk_i` pin and its
   neighbours (`opnd_grp_i[118]` and `opnd_grp_i[139]`, 0.22 um apart at the
