@@ -579,8 +579,10 @@ of room, and each group costs its own k. A stream of N groups (N at least
 500) is then taken in ``sum(k_g)`` cycles to within 3 percent, where k_g is the
 word count of the busiest bank of group g. When the indices crowd into a few
 banks, the return ports and the room can slow the stream further. No figure
-is given for that case beyond the lower bound: never fewer than ``sum(k_g)``
-cycles, nor fewer than 4/3 cycles per word of the busiest bank.
+is given for that case beyond the lower bound. Groups enter the bank queues in
+never fewer than ``sum(k_g)`` cycles, nor fewer than 4/3 cycles per word of the
+busiest bank, and the takes can run up to about twelve groups ahead of the
+entry.
 
 Loads behind waiting stores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

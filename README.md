@@ -135,7 +135,7 @@ are not set.
 
 | Unit and size | Cells | Area | Utilization | Setup, slow / fast | Hold, slow / fast | DRC | Unrouted nets | State | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-ROW_COUNT
+| nvp_count, full size | 4,706 | 60,240 um2 | 50% | +7.263 / +9.785 ns | +0.368 / +0.174 ns | 0 | 0 | commit 15a1fce, the RTL and settings of this tree, finished, passed, beside nvp_perm at four threads, whole run 10 minutes. `syn/pnr_timing.tcl` reports 1,585 drivers without parasitics | `make pnr UNIT=nvp_count` |
 | nvp_trap, full size | 13,886 | 165,874 um2 | 46% | +1.406 / +6.586 ns | +0.419 / +0.163 ns | 0 | 0 | commit e2d110a, the RTL and settings of this tree, finished, passed, alone at eight threads. Detailed routing went from 6,960 violations after its second iteration to 0 after its fifth, and the route stage took 28 minutes. The attempt before on this RTL was stopped in detailed routing | `make pnr UNIT=nvp_trap` |
 | nvp_cmdq, full size | 26,484 | 374,574 um2 | 53% | +0.671 / +4.795 ns | +0.436 / +0.093 ns | 0 | 0 | commit de8b9b3, the RTL and settings of this tree (PSEL and PWRITE gate the read select's decode, the APB ports on the top edge, setup repaired to 0.5 ns of margin), finished, passed. +0.52 ns after global routing. Route stage 57 minutes. The two attempts before, with PRDATA gated at the output, missed setup by 0.077 ns (commit 5e58402) and 0.006 ns (commit 15164bc) on the same-cycle APB read | `make pnr UNIT=nvp_cmdq` |
 | nvp_loop, full size | 51,556 | 909,941 um2 | 44% | +1.097 / +5.494 ns | +0.071 / +0.106 ns | 0 | 0 | commit 7223dab, the RTL and settings of this tree (35% core utilization, the flat database and the hold repair after routing), finished, passed, alone at eight threads. After detailed routing the extracted hold slack was -0.216 ns over 44 endpoints, and `syn/route_hold.tcl` repaired it with four hold buffers to +0.102 ns and routed the changed nets again. Route stage with the antenna repairs and the hold repair 46 minutes, whole run 70 minutes. Of the two attempts before on this RTL, the one on the hierarchical database (commit 3dab444) missed hold by 0.381 ns at the loop buffer macros' data pins, and the one at 40% core utilization (commit 15164bc) stopped in its first global route on GRT-0183, a fault of the router (known issues) | `make pnr UNIT=nvp_loop` |
@@ -145,7 +145,7 @@ ROW_COUNT
 | nvp_mac, two lanes | 47,984 | 606,499 um2 | 48% | +4.516 / +7.005 ns | +0.379 / +0.100 ns | 0 | 0 | commit 5c744a9, the RTL and settings of this tree, finished, passed, slacks read on the hierarchical database, not laid out again since `make pnr` times the flat netlist | `make pnr UNIT=nvp_mac` |
 | nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, the RTL and settings of this tree, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma` |
 | nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | commit d98ee34, the RTL and settings of this tree, finished, passed on the second attempt, slacks read again on the final netlist linked flat, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic` |
-ROW_PERM
+| nvp_perm, two lanes | 21,055 | 263,315 um2 | 48% | +3.643 / +6.135 ns | +0.412 / +0.117 ns | 0 | 0 | commit 7f6b34c, the RTL and settings of this tree (the shorter crossbar and staging buffer paths), finished, passed, beside nvp_mac at four threads. +2.87 ns after global routing. Detailed routing went from 14,597 violations after its first iteration to 0, and the route stage took 51 minutes, the whole run 62 minutes. `syn/pnr_timing.tcl` reports 355 drivers without parasitics | `make pnr UNIT=nvp_perm` |
 | nvp_lsu, two lanes | 64,108 | 886,173 um2 | 51% | +0.813 / +4.996 ns | +0.360 / +0.055 ns | 0 | 0 | commit 22d721f, the RTL and settings of this tree, finished, passed, alone at eight threads (detailed routing 85 minutes, whole run 108 minutes). `syn/pnr_timing.tcl` reports 596 drivers without parasitics | `make pnr UNIT=nvp_lsu` |
 
 ## Features that work
@@ -199,9 +199,11 @@ The test totals, the MAC utilization, trap point and trap entry rows and the
 rows of `make mutants`, `make formal` and `make coverage` are read from the
 logs of one CI run, `bash .ci/run` on a clean clone of commit 15164bc, and
 the test totals, mutants and coverage rows again from the run on commit
-0e37e41, which has this tree's RTL and testbench. Later commits changed the
-README, the documents and the layout settings in `syn/config.mk` only.
-Between the two commits the RTL changed in the read select of
+0e37e41. None of these rows was read again on this tree. Since commit 0e37e41
+the RTL of `nvp_cmdq_regs` (the read select's decode) and of `nvp_perm` (its
+paths at eight lanes) has changed, the top-level case `apb_read_phases` was
+added, and mutants M15, M16, M23 and M31 moved to the lines that now do their
+jobs. Between commits 15164bc and 0e37e41 the RTL changed in the read select of
 `nvp_cmdq_regs`, which a one-off Yosys equivalence check proved equal to the
 one before, and in comments, and two top-level cases were added, so the
 figures of the other rows were not read again from the second run, whose
@@ -257,7 +259,6 @@ registered outputs. The `make synth` rows ran on commit acb482b and the
 | Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on commit acb482b | +4.086 ns, from `u_pre/elem_o[12]` to `g_iter[0].u_iter/x_o[36]` in a rotator of nvp_cordic, after gain buffering and with no wires | 0 ns or more | `make synth` |
 | Paths between units, for each of the 88 ordered pairs that a path connects, before placement at the slow corner, on commit acb482b: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | every pair passes, the tightest nvp_cmdq to nvp_issue (+0.028 ns, four hops), then nvp_vrf to nvp_issue (+0.577 ns, four hops), nvp_issue to nvp_trap (+1.471 ns, four hops) and nvp_issue to nvp_cmdq (+1.531 ns, four hops). The paths from nvp_trap's horizon start at its flops (`u_commit/horizon_o`) | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` |
 | Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (835 of 841) and 99.2% of branches (1,151 of 1,160); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/100%, nvp_vrf 100/100%, packages 100/92.9%; all 112 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
-| Layout of nvp_count alone at 64 MHz (earlier tree) | 4,588 cells, 58,302 um2 at 49% utilization; setup +7.23 ns slow and +9.78 ns fast, hold +0.53 ns slow and +0.11 ns fast; 0 DRC, 0 unrouted nets | every net routed, no DRC, no negative slack | `make pnr UNIT=nvp_count` |
 | Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on commit 15164bc) | every control output low during reset and known after it, 38 cycles; the netlist compiles in 75 s at 9.3 GB and runs in 68 s at 3.3 GB | every control output known | `make gate-reset` |
 | FIR program on the netlist of `make synth` on the tree before the four-slot rotator and the nvp_tcm slot plan change, ports only, one sample of the 64-sample block | passed, 10,951 cycles in 84 minutes beside other jobs; cycle counts and MAC use (2,064 of 2,241 by COUNT1 / COUNT0) equal to the RTL run, which the target checks; every TCM word written (128) equal to the model | bit-exact | `make gate-fir GATE_FIR_SAMPLES=1` |
 | nvp_count's netlist in lockstep with its RTL in Verilator (PDK cell models with their delayed nets tied to the pins, zero delay; earlier tree, recorded at commit b9d427a, before the last change to `dv/gate/gate.mk`, and nvp_count's RTL has not changed since) | 20,000 random cycles equal at every output; two netlist faults planted on copies as deliberate test bugs were caught | equal every cycle | `make gate-count-verilator` |
@@ -274,9 +275,10 @@ built yet, or a weakness that is known.
   hierarchical database and has not been timed on the flat netlist that
   `make pnr` reads now. `make gate-reset` ran last on the netlist of commit
   15164bc and `make gate-fir` on an earlier tree (rows under "Measured
-  results"), and neither has run on this tree's netlist. From the run times
-  in the table, the layouts one after another take about 15 hours on eight
-  cores. Detailed routing is the long stage: at four threads, two layouts at
+  results"), and neither has run on this tree's netlist. The whole runs
+  recorded in the table took from 10 minutes (nvp_count) to 177 minutes
+  (nvp_tcm), so all twelve one after another take roughly 15 to 20 hours on
+  eight cores. Detailed routing is the long stage: at four threads, two layouts at
   a time, it took 51 minutes for nvp_fma, 52 for nvp_cordic, 57 for
   nvp_cmdq, 114 for nvp_vrf and 115 for nvp_tcm with their antenna and hold
   repairs, and at eight threads, alone, 85 minutes for nvp_lsu, 46 for
