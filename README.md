@@ -126,10 +126,7 @@ the commit it ran on. A row stands for this tree while the unit's RTL,
 `syn/nvp.sdc` and the unit's settings in `syn/config.mk` are those of its
 commit, and each row says whether they are. Layouts ran two at a time at four
 threads each, with nothing larger than one unit's tests beside them, except
-where a row says it ran alone at eight threads. The nvp_mac row was read on
-the hierarchical database, where the SPEF read leaves the nets between modules
-without their wires (see the known issues), so its setup slack is likely
-optimistic, and that run was not kept. `syn/bank_macros.tcl` places the banks
+where a row says it ran alone at eight threads. `syn/bank_macros.tcl` places the banks
 of nvp_vrf as before when `NVP_BANK_CHANNEL_ROWS` and `NVP_BANK_MIDDLE_GAP`
 are not set.
 
@@ -142,7 +139,7 @@ are not set.
 | nvp_tcm, full size | 61,388 | 5,132,054 um2 | 36% | +1.652 / +6.198 ns | +0.178 / +0.101 ns | 0 | 0 | commit e9a834e, the RTL and settings of this tree (the left and right halves of the bank columns 900 um apart, 35% core utilization, 0.25 placement density, the flat database and the hold repair after routing), finished, passed. Detailed routing went from 72,713 violations after its first iteration to 3,648 after its fourth and 0 after its fifteenth. The extracted hold slack after detailed routing was -0.048 ns, and `syn/route_hold.tcl` repaired it with 22 hold buffers. Route stage 115 minutes, the flow's final report 28 minutes (9.0 GB), whole run 177 minutes. The attempt before on this RTL (commit 37bdf88, on the hierarchical database, alone at eight threads) missed hold by 0.059 ns at the slow corner on `A_DIN` of bank 2's macros | `make pnr UNIT=nvp_tcm` |
 | nvp_issue, two lanes and eight registers | 47,655 | 646,375 um2 | 48% | +0.822 / +5.894 ns | +0.390 / +0.065 ns | 0 | 0 | commit b6521cf, the RTL and settings of this tree (the flat database, 0.45 placement density, setup repaired to 0.3 ns of margin), finished, passed, alone at eight threads until its detailed routing was at its third iteration. +0.35 ns after global routing. Detailed routing went from 42,775 violations after its first iteration to 2,850 after its fourth and 0 after its eighth; route stage 78 minutes, whole run 101 minutes. The attempt before, on the hierarchical database at 0.60 placement density, had +0.07 ns after global routing and was stopped in detailed routing | `make pnr UNIT=nvp_issue` |
 | nvp_vrf, two lanes | 51,462 | 1,105,408 um2 | 50% | +1.627 / +5.203 ns | +0.412 / +0.097 ns | 0 | 0 | commit e9a834e, the RTL and settings of this tree (the bank registers, the flat database, the hold repair after routing), finished, passed. +2.20 ns after global routing. Detailed routing went from 44,086 violations after its first iteration to 2,305 after its fourth and 0 after its eighth. The extracted hold slack after detailed routing was +0.097 ns, so the hold repair there had nothing to do. Route stage 114 minutes, whole run 141 minutes. The attempt before on this RTL (commit 1c67292, on the hierarchical database) missed hold by 0.302 ns at the fast corner on `A_ADDR` of a bank macro | `make pnr UNIT=nvp_vrf` |
-| nvp_mac, two lanes | 47,984 | 606,499 um2 | 48% | +4.516 / +7.005 ns | +0.379 / +0.100 ns | 0 | 0 | commit 5c744a9, the RTL and settings of this tree, finished, passed, slacks read on the hierarchical database, not laid out again since `make pnr` times the flat netlist | `make pnr UNIT=nvp_mac` |
+| nvp_mac, two lanes | 47,984 | 606,499 um2 | 48% | +3.641 / +7.005 ns | +0.413 / +0.168 ns | 0 | 0 | commit 7f6b34c, the RTL and settings of this tree, finished, passed, beside nvp_perm at four threads. +3.48 ns after global routing. Detailed routing went from 27,008 violations after its first iteration to 0, the route stage took 73 minutes and the whole run 96 minutes. `syn/pnr_timing.tcl` reports 388 drivers without parasitics | `make pnr UNIT=nvp_mac` |
 | nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, the RTL and settings of this tree, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma` |
 | nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | commit d98ee34, the RTL and settings of this tree, finished, passed on the second attempt, slacks read again on the final netlist linked flat, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic` |
 | nvp_perm, two lanes | 21,055 | 263,315 um2 | 48% | +3.643 / +6.135 ns | +0.412 / +0.117 ns | 0 | 0 | commit 7f6b34c, the RTL and settings of this tree (the shorter crossbar and staging buffer paths), finished, passed, beside nvp_mac at four threads. +2.87 ns after global routing. Detailed routing went from 14,597 violations after its first iteration to 0, and the route stage took 51 minutes, the whole run 62 minutes. `syn/pnr_timing.tcl` reports 355 drivers without parasitics | `make pnr UNIT=nvp_perm` |
@@ -269,11 +266,9 @@ Each line is a test that fails, a target that is missed, a feature that is not
 built yet, or a weakness that is known.
 
 - Layout: `make pnr` as a whole has not run on one tree. Each unit's row in
-  the layout table ran on its own commit, and the rows of nvp_mac,
-  nvp_cordic, nvp_fma, nvp_lsu and nvp_loop are from earlier commits with
-  the RTL and settings of this tree. The nvp_mac row was read on the
-  hierarchical database and has not been timed on the flat netlist that
-  `make pnr` reads now. `make gate-reset` ran last on the netlist of commit
+  the layout table ran on its own commit, and the rows of nvp_cordic,
+  nvp_fma, nvp_lsu and nvp_loop are from earlier commits with the RTL and
+  settings of this tree. `make gate-reset` ran last on the netlist of commit
   15164bc and `make gate-fir` on an earlier tree (rows under "Measured
   results"), and neither has run on this tree's netlist. The whole runs
   recorded in the table took from 10 minutes (nvp_count) to 177 minutes
