@@ -61,6 +61,7 @@ module nvp_trap
   logic horizon_fault;
   logic [NVP_WINDOW-1:0] fault;
   logic [NVP_WINDOW-1:0][NVP_GROUP_W-1:0] fault_group;
+  logic [NVP_WINDOW-1:0] vmvs_hold;
   logic window_busy;
   logic entry_busy;
 
@@ -75,6 +76,7 @@ module nvp_trap
       .squash_i       (squash_o),
       .fault_i        (fault),
       .fault_group_i  (fault_group),
+      .vmvs_hold_i    (vmvs_hold),
       .horizon_o      (horizon_o),
       .horizon_fault_o(horizon_fault),
       .commit_o       (commit_o),
@@ -99,6 +101,7 @@ module nvp_trap
       .req_tag_i            (req_tag_i),
       .fault_o              (fault),
       .fault_group_o        (fault_group),
+      .vmvs_hold_o          (vmvs_hold),
       .elem_read_i          (elem_read_i),
       .elem_tag_i           (elem_tag_i),
       .elem_value_i         (elem_value_i),

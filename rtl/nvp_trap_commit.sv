@@ -26,6 +26,8 @@ module nvp_trap_commit
     // fault reports of nvp_trap_ctrl after this cycle's clears
     input  logic            [NVP_WINDOW-1:0]                  fault_i,
     input  logic            [NVP_WINDOW-1:0][NVP_GROUP_W-1:0] fault_group_i,
+    // VMVS slots whose clears do not count during an entry
+    input  logic            [NVP_WINDOW-1:0]                  vmvs_hold_i,
     output nvp_horizon_t                                      horizon_o,
     output logic                                              horizon_fault_o,
     output nvp_commit_t                                       commit_o,
@@ -61,6 +63,7 @@ module nvp_trap_commit
 
   // Clears of squashed groups that were already on their way are ignored
   logic [NVP_CPORTS-1:0] clear_live;
+  logic [Slots-1:0][Groups-1:0] clear_set;
   logic [Slots-1:0][Groups-1:0] cleared_c;
 
   for (genvar p = 0; p < NVP_CPORTS; p++) begin : g_clear_live
@@ -70,12 +73,17 @@ module nvp_trap_commit
   end
 
   always_comb begin
-    cleared_c = cleared_q;
+    clear_set = '0;
     for (int p = 0; p < NVP_CPORTS; p++) begin
       if (clear_i[p].valid && !clear_i[p].fault && clear_live[p]) begin
-        cleared_c[clear_i[p].tag[SlotW-1:0]][clear_i[p].group[GroupW-1:0]] = 1'b1;
+        clear_set[clear_i[p].tag[SlotW-1:0]][clear_i[p].group[GroupW-1:0]] = 1'b1;
       end
     end
+  end
+
+  // The hold enters each slot last, since it comes from flops
+  for (genvar j = 0; j < Slots; j++) begin : g_cleared
+    assign cleared_c[j] = cleared_q[j] | (clear_set[j] & {Groups{!vmvs_hold_i[j]}});
   end
 
   // Instructions that cannot trap enter fully cleared. The others start with

@@ -34,6 +34,9 @@ module nvp_trap_ctrl
     output logic [NVP_WINDOW-1:0]                  fault_o,
     output logic [NVP_WINDOW-1:0][NVP_GROUP_W-1:0] fault_group_o,
 
+    // VMVS slots whose clears nvp_trap_commit ignores
+    output logic [NVP_WINDOW-1:0] vmvs_hold_o,
+
     // element operands read by first groups
     input logic     [1:0]       elem_read_i,
     input nvp_tag_t [1:0]       elem_tag_i,
@@ -235,6 +238,8 @@ module nvp_trap_ctrl
 
   // A VMVS holds the horizon but cannot fault, so an interrupt stops it at
   // its start (or its resume element) and the resume runs it whole again.
+  // We fix the point at it without waiting for its issued groups, because
+  // nvp_perm reads the element only after all permute work queued ahead.
   always_comb begin
     interrupt_elem = elem_t'({issued[NVP_GROUP_W-1:0], {NVP_LANE_W{1'b0}}});
     if (whole_q[horizon_slot]) begin
@@ -275,7 +280,7 @@ module nvp_trap_ctrl
       found_cause = horizon_fault.cause;
       found_detail = horizon_fault.detail;
     end else if (searching && horizon_i.valid) begin
-      found = issued_cleared && !horizon_started;
+      found = (issued_cleared || whole_q[horizon_slot]) && !horizon_started;
       found_elem = interrupt_elem;
     end else if (searching) begin
       found = 1'b1;
@@ -468,6 +473,13 @@ module nvp_trap_ctrl
   assign resume_o = (state_q == StateStopped) && (state_d == StateRun);
   assign abort_o = state_q == StateAbort;
 
+  // Every VMVS still uncleared during an entry is the trap point or younger,
+  // so we keep it uncleared until the squash. Once nvp_perm has read the
+  // element it clears the remaining groups, issued or not, and the VMVS would
+  // otherwise commit past a point fixed at it. The hold comes from flops to
+  // keep it off the clear-to-horizon path of nvp_trap_commit.
+  assign vmvs_hold_o = (state_q == StateEntry) ? whole_q : '0;
+
   // Older work and the kept lanes of the aborted instruction may still be
   // landing after an abort, and the ready bits of squashed groups are still
   // clear. Dispatch waits until the unit is quiescent, so that no new tag
@@ -527,6 +539,7 @@ module nvp_trap_ctrl
   `NVP_COVER(ResumeWaits, state_q == StateStopped && resume_pending_q && !quiescent_i)
   `NVP_COVER(DrainWaits, drain_q && !quiescent_i)
   `NVP_COVER(EntryWhileDraining, drain_q && squash)
+  `NVP_COVER(VmvsPointBeforeClear, found && whole_q[horizon_slot] && !issued_cleared)
 
 `ifndef SYNTHESIS
   // The registered fault check against the horizon it belongs to
@@ -543,6 +556,14 @@ module nvp_trap_ctrl
       ((below_fault & ~horizon_i.cleared) == '0);
 
   `NVP_ASSERT(FaultHereMatches, fault_here == fault_at_horizon)
+
+  // A fixed point in the window stays uncommitted until its squash
+  logic point_commits;
+
+  assign point_commits = commit_i.valid && commit_i.tag == point_tag_q;
+
+  `NVP_ASSERT(PointNeverCommits,
+              state_q == StateEntry && found_q && point_in_window_q |-> !point_commits)
 `endif
 
 endmodule

@@ -359,7 +359,10 @@ module nvp_formal_top
   // Ghost records
   // A record lives from dispatch until every group it still has has cleared
   // and landed. A squash cuts the records of younger instructions and leaves
-  // the trapping one with the groups it keeps, which count as cleared.
+  // the trapping one with the groups it keeps, which count as cleared. A VMVS
+  // that is still uncleared in an entry stays so for nvp_trap until the
+  // squash, so held_q keeps the clears it receives from the first entry cycle
+  // on, and the horizon and the commit see cleared_q without them.
   typedef logic [Groups-1:0] groups_t;
 
   nvp_tag_t ghost_tail_q;
@@ -367,6 +370,10 @@ module nvp_formal_top
   logic [Slots-1:0][1:0] phase_q;
   groups_t [Slots-1:0] has_q;
   groups_t [Slots-1:0] cleared_q;
+  groups_t [Slots-1:0] held_q;
+  groups_t [Slots-1:0] counted;
+  logic [Slots-1:0] whole_q;
+  logic trap_entry;
   groups_t [Slots-1:0] landed_q;
   groups_t [Slots-1:0] issued_q;
   groups_t [Slots-1:0][1:0] written_q;
@@ -381,9 +388,12 @@ module nvp_formal_top
 
   assign disp_fire = disp_valid && disp_ready;
 
+  assign trap_entry = u_trap.u_ctrl.state_q == 2'd1;
+
   for (genvar j = 0; j < Slots; j++) begin : g_rec
     assign rec_tag[j]  = {phase_q[j], SlotW'(j)};
-    assign finished[j] = &cleared_q[j] && (has_q[j] & ~landed_q[j]) == '0;
+    assign counted[j]  = cleared_q[j] & ~held_q[j];
+    assign finished[j] = &counted[j] && (has_q[j] & ~landed_q[j]) == '0;
   end
 
   // Instruction as the specification sees it
@@ -441,6 +451,8 @@ module nvp_formal_top
       phase_q <= '0;
       has_q <= '0;
       cleared_q <= '0;
+      held_q <= '0;
+      whole_q <= '0;
       landed_q <= '0;
       issued_q <= '0;
       written_q <= '0;
@@ -453,6 +465,9 @@ module nvp_formal_top
       for (int p = 0; p < NVP_CPORTS; p++) begin
         if (clear[p].valid && !clear[p].fault && same_record(clear[p].tag, live_q, phase_q)) begin
           cleared_q[clear[p].tag[SlotW-1:0]][clear[p].group[GroupW-1:0]] <= 1'b1;
+          if (trap_entry && whole_q[clear[p].tag[SlotW-1:0]]) begin
+            held_q[clear[p].tag[SlotW-1:0]][clear[p].group[GroupW-1:0]] <= 1'b1;
+          end
         end
       end
 
@@ -493,6 +508,7 @@ module nvp_formal_top
                 if (g == int'(squash.group)) lanes_q[j][g] <= lanes_q[j][g] & squash.keep[Lanes-1:0];
               end
               cleared_q[j] <= '1;
+              held_q[j] <= '0;
             end else begin
               live_q[j] <= 1'b0;
             end
@@ -507,6 +523,8 @@ module nvp_formal_top
         phase_q[dispatched.tag[SlotW-1:0]] <= dispatched.tag[NVP_TAG_W-1:SlotW];
         has_q[dispatched.tag[SlotW-1:0]] <= disp_has;
         cleared_q[dispatched.tag[SlotW-1:0]] <= disp_may_trap ? ~disp_has : '1;
+        held_q[dispatched.tag[SlotW-1:0]] <= '0;
+        whole_q[dispatched.tag[SlotW-1:0]] <= vmvs;
         landed_q[dispatched.tag[SlotW-1:0]] <= '0;
         issued_q[dispatched.tag[SlotW-1:0]] <= '0;
         written_q[dispatched.tag[SlotW-1:0]] <= '0;
@@ -556,7 +574,7 @@ module nvp_formal_top
   logic [Slots-1:0] uncleared;
 
   for (genvar j = 0; j < Slots; j++) begin : g_uncleared
-    assign uncleared[j] = live_q[j] && !(&cleared_q[j]);
+    assign uncleared[j] = live_q[j] && !(&counted[j]);
   end
 
   function automatic logic older_uncleared(nvp_tag_t tag, logic [Slots-1:0] unclear,
@@ -595,7 +613,7 @@ module nvp_formal_top
 
   assign horizon_same = horizon.valid == ghost_horizon_valid && (!horizon.valid ||
       (horizon.tag == rec_tag[ghost_horizon_slot] &&
-       horizon.cleared[Groups-1:0] == cleared_q[ghost_horizon_slot]));
+       horizon.cleared[Groups-1:0] == counted[ghost_horizon_slot]));
 
   HorizonMatches :
   assert property (@(posedge clk_i) !rst_n || horizon_same);
@@ -641,7 +659,7 @@ module nvp_formal_top
     mirror = 1'b1;
     for (int j = 0; j < Slots; j++) begin
       if ((trap_live[j] && !(&trap_cleared[j])) != uncleared[j]) mirror = 1'b0;
-      if (uncleared[j] && (trap_cleared[j] != cleared_q[j] ||
+      if (uncleared[j] && (trap_cleared[j] != counted[j] ||
           rec_tag[j] != trap_head + nvp_tag_t'(SlotW'(SlotW'(j) - trap_head[SlotW-1:0])))) begin
         mirror = 1'b0;
       end
@@ -1405,7 +1423,8 @@ module nvp_formal_top
   // cleared every group below the point and none from it on. An interrupt
   // point sits at the next group to issue, or at the resume element when
   // the resumed instruction has not issued, and a fault point on its stored
-  // fault. An interrupted VMVS is cut whole, cleared groups included.
+  // fault. An interrupted VMVS is cut whole, cleared groups included, and its
+  // point does not wait for its issued groups.
   logic trap_found;
   logic trap_in_window;
   nvp_tag_t trap_point;
@@ -1444,7 +1463,7 @@ module nvp_formal_top
         end
         if (g < int'(point_group) && !cleared_q[point_slot][g]) point_ok = 1'b0;
         if (!u_trap.u_ctrl.fault_q[point_slot].valid && count_t'(g) < issue_next[point_slot] &&
-            !cleared_q[point_slot][g]) begin
+            !cleared_q[point_slot][g] && !u_trap.u_ctrl.whole_q[point_slot]) begin
           point_ok = 1'b0;
         end
       end

@@ -97,6 +97,7 @@ module tb_fma;
     .squash_i        ('0),
     .fault_i         ('0),
     .fault_group_i   ('0),
+    .vmvs_hold_i     ('0),
     .horizon_o       (horizon),
     .horizon_fault_o (),
     .commit_o        (commit),
