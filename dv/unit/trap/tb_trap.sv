@@ -6,7 +6,8 @@
 // from the specification picks the trap point at every squash, and checks
 // the record, the taken flags, the saved operand, the status bits and the
 // entry bound. Directed cases cover cause priority, the interrupt rule,
-// halt, abort and reset in the middle of an entry and of a resume.
+// halt, abort, reset in the middle of an entry and of a resume, and requests
+// at a VMVS whose clear waits behind a reduction.
 module tb_trap;
   import nvp_pkg::*;
 
@@ -34,6 +35,9 @@ module tb_trap;
     nvp_fault_e prot_detail;
     int watch_elem;
     int fp_elem;
+    // VMVS, with the cycles from its first group to the read of its element
+    bit whole;
+    int unsigned read_delay;
   } program_t;
 
   // An instruction in the window
@@ -54,6 +58,9 @@ module tb_trap;
     bit suppress_fp;
     bit elem_seen;
     logic [31:0] elem_value;
+    bit read_planned;
+    int unsigned read_due;
+    int unsigned clears_sent;
   } inst_t;
 
   typedef struct {
@@ -264,6 +271,7 @@ module tb_trap;
   int unsigned halt_pct;
   int unsigned abort_pct;
   int unsigned fault_pct;
+  int unsigned vmvs_pct;
   bit keep_irq;
 
   // Coverage
@@ -272,6 +280,9 @@ module tb_trap;
   int unsigned retrap_same;
   int unsigned fault_wins;
   int unsigned resumed_count;
+  int unsigned squashes;
+  int unsigned vmvs_points;
+  int unsigned vmvs_waiting[7];
 
   task automatic fail(string message);
     errors++;
@@ -373,6 +384,8 @@ module tb_trap;
     p.prot_detail = NVP_FAULT_NONE;
     p.fma = 1'b0;
     p.rd_elem = 1'b0;
+    p.whole = 1'b0;
+    p.read_delay = 0;
     p.operand = $urandom();
     kind = $urandom_range(9);
     p.groups = $urandom_range(1, 8);
@@ -381,6 +394,11 @@ module tb_trap;
       p.may_trap = 1'b0;
     end else if (kind < 5) begin
       p.may_trap = 1'b0;
+      if (chance(vmvs_pct)) begin
+        p.may_trap = 1'b1;
+        p.whole = 1'b1;
+        p.read_delay = $urandom_range(1, 30);
+      end
     end else if (kind < 8) begin
       p.may_trap = 1'b1;
       if (chance(fault_pct)) p.prot_elem = $urandom_range(8 * p.groups - 1);
@@ -448,7 +466,9 @@ module tb_trap;
       if (window[i].prog.may_trap && !(&window[i].cleared)) begin
         tag = window[i].tag;
         in_window = 1'b1;
-        if (window[i].faulted) begin
+        if (window[i].prog.whole) begin
+          elem = window[i].resumed ? window[i].resume_elem : 0;
+        end else if (window[i].faulted) begin
           elem = window[i].fault_elem;
           cause = window[i].fault_cause;
           detail = window[i].fault_detail;
@@ -486,6 +506,17 @@ module tb_trap;
                                                               detect_cycle + 1));
     final_cause = abort_seen ? NVP_CAUSE_ABORT : cause;
     if (cause != request_cause && request_cause != NVP_CAUSE_NONE) fault_wins++;
+    squashes++;
+    index = find(tag);
+    if (in_window && window[index].prog.whole) begin
+      vmvs_points++;
+      for (int g = int'(window[index].start); g < int'(window[index].next); g++) begin
+        if (!window[index].cleared[g]) begin
+          vmvs_waiting[final_cause]++;
+          break;
+        end
+      end
+    end
 
     // record by the specification
     same = res_live && (in_window ? (res_disp && res_tag == tag) : !res_disp);
@@ -494,7 +525,6 @@ module tb_trap;
     rec_fp = (same_elem && rec_fp) || final_cause == NVP_CAUSE_FP;
     if (same_elem && (rec_watch || rec_fp)) kept_flags++;
     if (same) retrap_same++;
-    index = find(tag);
     if (same && rec_scalar_valid) begin
       rec_scalar_valid = 1'b1;
     end else if (in_window && window[index].elem_seen) begin
@@ -641,6 +671,24 @@ module tb_trap;
       end
     end
 
+    // VMVS clears on the permute port once the element is read, from the top
+    // group down, issued or not. A VMVS still uncleared in an entry stays so
+    // until the squash, so its clears from the first entry cycle on do not
+    // count.
+    foreach (window[i]) begin
+      if (window[i].prog.whole && window[i].read_planned && window[i].read_due <= cycle &&
+          window[i].clears_sent < window[i].prog.groups - window[i].start) begin
+        int unsigned group;
+        group = window[i].prog.groups - 1 - window[i].clears_sent;
+        clear[NVP_CP_PERM].valid = 1'b1;
+        clear[NVP_CP_PERM].tag = window[i].tag;
+        clear[NVP_CP_PERM].group = 3'(group);
+        window[i].clears_sent++;
+        if (!(model_state == ModelEntry && cycle > detect_cycle)) window[i].cleared[group] = 1'b1;
+        break;
+      end
+    end
+
     // element operand reaching its unit
     if (elem_due_valid && elem_due <= cycle) begin
       int index;
@@ -667,7 +715,11 @@ module tb_trap;
           elem_due_value = window[i].prog.operand;
           elem_due_valid = 1'b1;
         end
-        if (window[i].prog.may_trap) begin
+        if (window[i].prog.whole && !window[i].read_planned) begin
+          window[i].read_planned = 1'b1;
+          window[i].read_due = cycle + window[i].prog.read_delay;
+        end
+        if (window[i].prog.may_trap && !window[i].prog.whole) begin
           int port;
           int unsigned due;
           port = window[i].prog.fma ? NVP_CP_FMA : NVP_CP_LSU;
@@ -708,7 +760,7 @@ module tb_trap;
       dispatched.tag = tail_tag;
       dispatched.groups = 4'(inst.prog.groups);
       dispatched.may_trap = inst.prog.may_trap;
-      dispatched.whole = 1'b0;
+      dispatched.whole = inst.prog.whole;
       window.push_back(inst);
       tail_tag++;
     end
@@ -895,7 +947,7 @@ module tb_trap;
     reset_all();
     dispatch_pct = 0;
     p = '{groups: 4, may_trap: 1, fma: 0, rd_elem: 0, operand: 0, prot_elem: 18,
-          prot_detail: NVP_FAULT_REGION, watch_elem: 18, fp_elem: -1};
+          prot_detail: NVP_FAULT_REGION, watch_elem: 18, fp_elem: -1, whole: 0, read_delay: 0};
     refetch.push_back(p);
     while (window.size() == 0 || window[0].next < 3) step();
     irq_req = 1'b1;
@@ -955,7 +1007,7 @@ module tb_trap;
     dispatch_pct = 0;
     fault_pct = 0;
     p = '{groups: 1, may_trap: 1, fma: 0, rd_elem: 0, operand: 0, prot_elem: -1,
-          prot_detail: NVP_FAULT_NONE, watch_elem: -1, fp_elem: -1};
+          prot_detail: NVP_FAULT_NONE, watch_elem: -1, fp_elem: -1, whole: 0, read_delay: 0};
     refetch.push_back(p);
     refetch.push_back(p);
     while (window.size() < 2 || window[1].next < 1) step();
@@ -1047,6 +1099,72 @@ module tb_trap;
     $display("directed reset: %0d errors", errors);
   endtask
 
+  // Directed: an interrupt, a halt and an abort swept over the dispatch of a
+  // VMVS behind a reduction. The VMVS reads its element 24 cycles after its
+  // first group, as nvp_perm does behind eight groups of VREDMAX, and a point
+  // at it must not wait for that.
+  task automatic run_directed_vmvs();
+    program_t reduction;
+    program_t seta;
+    program_t vmvs;
+    program_t nop;
+    int unsigned earlier;
+    nop = '{default: 0, prot_elem: -1, prot_detail: NVP_FAULT_NONE, watch_elem: -1, fp_elem: -1};
+    seta = nop;
+    reduction = nop;
+    reduction.groups = 8;
+    vmvs = nop;
+    vmvs.groups = 8;
+    vmvs.may_trap = 1'b1;
+    vmvs.whole = 1'b1;
+    vmvs.read_delay = 24;
+
+    for (int request = 0; request < 3; request++) begin
+      for (int offset = 0; offset < 40; offset++) begin
+        reset_all();
+        dispatch_pct = 0;
+        fault_pct = 0;
+        refetch.push_back(reduction);
+        refetch.push_back(seta);
+        refetch.push_back(vmvs);
+        repeat (12) refetch.push_back(nop);
+        repeat (offset) step();
+
+        earlier = squashes;
+        if (request == 0) begin
+          irq_req = 1'b1;
+        end else begin
+          fork
+            apb_write(RegCtrl, request == 1 ? 32'h1 : 32'h4);
+          join_none
+        end
+        for (int k = 0; k < 100 && squashes == earlier; k++) step();
+        if (squashes == earlier) begin
+          fail($sformatf("request %0d at cycle %0d not taken", request, offset));
+        end
+
+        irq_req = 1'b0;
+        step();
+        if (request < 2) resume_and_run(0);
+        for (int k = 0; k < 200 && (window.size() != 0 || refetch.size() != 0 ||
+             model_state != ModelRun || model_drain); k++) begin
+          step();
+        end
+        if (window.size() != 0 || refetch.size() != 0 || model_state != ModelRun || model_drain)
+        begin
+          fail($sformatf("request %0d at cycle %0d: the program did not finish", request, offset));
+        end
+      end
+      if (vmvs_waiting[request == 0 ? NVP_CAUSE_INTERRUPT : request == 1 ? NVP_CAUSE_HALT :
+          NVP_CAUSE_ABORT] == 0) begin
+        fail($sformatf("request %0d never stopped at a VMVS with a group waiting", request));
+      end
+    end
+    $display("directed VMVS: %0d errors, points at a VMVS with a group waiting: %0d %0d %0d",
+             errors, vmvs_waiting[NVP_CAUSE_INTERRUPT], vmvs_waiting[NVP_CAUSE_HALT],
+             vmvs_waiting[NVP_CAUSE_ABORT]);
+  endtask
+
   // Model state back to reset while the caller holds rst_n low
   task automatic reset_all_soft();
     reset_model();
@@ -1068,17 +1186,21 @@ module tb_trap;
     halt_pct = 0;
     abort_pct = 0;
     fault_pct = 20;
+    vmvs_pct = 0;
     keep_irq = 1'b0;
     reset_all();
 
     run_directed_priority();
     run_directed_rules();
     run_directed_reset();
+    run_directed_vmvs();
 
     // random traffic: faults only, then requests of every kind
     reset_all();
+    vmvs_points = 0;
     dispatch_pct = 45;
     fault_pct = 15;
+    vmvs_pct = 20;
     irq_pct = 0;
     halt_pct = 0;
     run_random(RandomCycles / 4);
@@ -1096,10 +1218,11 @@ module tb_trap;
              taken[3], taken[4], taken[5], taken[6]);
     $display("kept flags %0d, same instruction again %0d, fault over request %0d, resumes %0d",
              kept_flags, retrap_same, fault_wins, resumed_count);
-    $display("restarts after an abort %0d, entries while draining %0d", restarts, drain_entries);
+    $display("restarts after an abort %0d, entries while draining %0d, points at a VMVS %0d",
+             restarts, drain_entries, vmvs_points);
     if (taken[1] == 0 || taken[2] == 0 || taken[3] == 0 || taken[4] == 0 || taken[5] == 0 ||
         taken[6] == 0 || kept_flags == 0 || retrap_same == 0 || fault_wins == 0 ||
-        restarts == 0 || drain_entries == 0) begin
+        restarts == 0 || drain_entries == 0 || vmvs_points == 0) begin
       fail("a case was never reached");
     end
     if (errors == 0) $display("TEST PASSED");

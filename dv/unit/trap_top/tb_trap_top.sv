@@ -1,6 +1,7 @@
 // Smoke test of trap taking at the top level: a protection fault and its
-// resume, an interrupt in a loop, a halt and an abort, with the trap record
-// and the final TCM checked against values worked out from the specification
+// resume, an interrupt in a loop, a halt, interrupts at a VMVS behind a
+// reduction and an abort, with the trap record and the final TCM checked
+// against values worked out from the specification
 module tb_trap_top;
   import nvp_pkg::*;
 
@@ -264,6 +265,22 @@ module tb_trap_top;
 
   task automatic loop(int count, int body);
     send(encode(0, 1, 0, 0, 0, 0, body), count);
+  endtask
+
+  // Commands offered back to back, so that each is accepted in the cycle
+  // after the one before while cmd_ready_o stays high
+  task automatic send_burst(logic [63:0] words[$], logic [31:0] scalars[$]);
+    @(negedge clk);
+    foreach (words[k]) begin
+      sent++;
+      cmd_valid = 1'b1;
+      cmd_instr = words[k];
+      cmd_scalar0 = scalars[k];
+      cmd_scalar1 = '0;
+      do @(posedge clk); while (!cmd_ready);
+      @(negedge clk);
+    end
+    cmd_valid = 1'b0;
   endtask
 
   // APB
@@ -558,6 +575,111 @@ module tb_trap_top;
     end
   endtask
 
+  // Scenario 8: an interrupt swept over a VMVS that waits in nvp_perm behind
+  // a reduction. Every run offers the same sixteen commands back to back and
+  // raises irq_req_i one cycle later than the run before, from the first
+  // command on. TRAPPED must rise within 32 cycles of detection, and the VMVS
+  // must return its element exactly once.
+  task automatic interrupt_vmvs_behind_reduction();
+    logic [63:0] words[$];
+    logic [31:0] scalars[$];
+    logic signed [31:0] largest;
+    logic [31:0] data;
+    int unsigned vmvs_slot;
+    int unsigned latency;
+    int unsigned worst;
+    int unsigned at_vmvs;
+
+    largest = 32'sh8000_0000;
+    for (int i = 0; i < 64; i++) begin
+      logic signed [31:0] value;
+      value = 32'sd977 * ((i * 37) % 64) - 32'sd30000;
+      tcm_write(32'hC000 / 4 + i, 32'h600 + i);
+      tcm_write(32'hC100 / 4 + i, value);
+      tcm_write(32'hC200 / 4 + i, 0);
+      if (value > largest) largest = value;
+    end
+    seta(0, 32'hC000);
+    vld(6, 0);
+    seta(1, 32'hC100);
+    vld(29, 1);
+    wait_status(StatusIdle, StatusIdle, "idle before the VMVS sweep");
+
+    // SETVL 64, VREDMAX v15, v29, SETA a6, VMVS v6 element 2 and twelve NOPs
+    words = '{encode(0, 2), encode(4, 3, 15, 29), encode(0, 4, 0, 0, 6),
+              encode(4, 10, 0, 6, 0, 0, 2)};
+    scalars = '{32'd64, 32'd0, 32'hC400, 32'd0};
+    repeat (12) begin
+      words.push_back(encode(0, 0));
+      scalars.push_back(32'd0);
+    end
+
+    worst = 0;
+    at_vmvs = 0;
+    for (int offset = 0; offset < 40; offset++) begin
+      // v15 cleared so that the reduction must run again
+      seta(2, 32'hC200);
+      vld(15, 2);
+      wait_status(StatusIdle, StatusIdle, "idle before a VMVS run");
+      results.delete();
+      vmvs_slot = (sent + 3) % 16;
+
+      fork
+        send_burst(words, scalars);
+        begin
+          @(negedge clk);
+          repeat (offset) @(negedge clk);
+          irq_req = 1'b1;
+          // detection is the cycle after the edge that samples the request
+          @(posedge clk);
+          latency = 0;
+          do begin
+            @(posedge clk);
+            #1;
+            latency++;
+          end while (!irq && latency < 200);
+        end
+      join
+
+      if (latency > 32) begin
+        fail($sformatf("request at cycle %0d: TRAPPED %0d cycles after detection", offset,
+                       latency));
+      end
+      if (latency > worst) worst = latency;
+      wait_status(StatusTrapped, StatusTrapped, "interrupt in the VMVS sweep");
+      wait_status(StatusQuiescent, StatusQuiescent, "quiescent in the VMVS sweep");
+      expect_reg(RegTrapCause, 32'h0000_0004, "TRAP_CAUSE in the VMVS sweep");
+      expect_reg(RegTrapScalar, 32'h0, "TRAP_SCALAR in the VMVS sweep");
+      apb_read(RegTrapPos, data);
+      if ((data & ~32'h0000_0F00) != '0) fail($sformatf("TRAP_POS %h in the VMVS sweep", data));
+      if (data[11:8] == 4'(vmvs_slot)) begin
+        at_vmvs++;
+        if (results.size() != 0) fail("result of a VMVS that trapped");
+      end
+
+      irq_req = 1'b0;
+      apb_write(RegIrqStatus, 32'hF);
+      apb_write(RegCtrl, 32'h2);
+      wait_status(StatusIdle, StatusIdle, "idle after a VMVS run");
+      expect_result(32'h602);
+      if (results.size() != 0) fail($sformatf("request at cycle %0d: extra results", offset));
+      expect_reg(RegArea0 + 72, 32'hC400, "A6 after a VMVS run");
+      seta(3, 32'hC300);
+      vst(15, 3);
+      wait_status(StatusIdle, StatusIdle, "idle after the store of v15");
+      for (int i = 0; i < 64; i++) begin
+        if (tcm_read(32'hC300 / 4 + i) !== largest) begin
+          fail($sformatf("request at cycle %0d: v15[%0d] %h, expected %h", offset, i,
+                         tcm_read(32'hC300 / 4 + i), largest));
+          break;
+        end
+      end
+    end
+    if (at_vmvs == 0) fail("no run of the VMVS sweep trapped at the VMVS");
+    $display("VMVS sweep: worst entry %0d cycles, %0d of 40 runs trapped at the VMVS", worst,
+             at_vmvs);
+  endtask
+
   // Scenario 4: abort a long loop, then run a new command
   task automatic abort_loop();
     logic [31:0] data;
@@ -615,6 +737,8 @@ module tb_trap_top;
     $display("interrupt behind slow stores: %0d errors", errors);
     interrupt_full_window();
     $display("interrupt with a full window: %0d errors", errors);
+    interrupt_vmvs_behind_reduction();
+    $display("interrupt at a VMVS behind a reduction: %0d errors", errors);
     abort_loop();
     $display("abort: %0d errors", errors);
 
