@@ -104,11 +104,13 @@ unit-trap           nvp_trap with the APB registers against a model of the trap
                     rules: cause priority, the interrupt rule, taken flags, the
                     saved operand, halt, abort and the drain after it, resume
                     waiting for QUIESCENT, the entry bound, reset during an
-                    entry and a resume
+                    entry and a resume, and interrupts, halts and aborts at a
+                    VMVS whose clear waits 24 cycles
 unit-trap_top       nvp_top: a protection fault and resume, an interrupt and a
                     halt in a loop, a fault in the last pass of a loop, an
-                    interrupt behind slow stores and an abort, against
-                    hand-worked TCM contents and records
+                    interrupt behind slow stores, an interrupt swept over a
+                    VMVS behind a VREDMAX and an abort, against hand-worked
+                    TCM contents and records
 model-test          The reference model against hand-worked values, trap records
                     and resume included, and its binary32 element operations
                     against softfloatpy vectors made at test time. Readouts
@@ -1536,7 +1538,8 @@ Property                Meaning
 ``WriteBehindHorizon``  A write lands only when every older instruction has
                         cleared all its groups and its own group has cleared
 ``HorizonMatches``      ``horizon_o`` is the oldest instruction with a group that
-                        has not cleared, with its cleared mask
+                        has not cleared, with its cleared mask. Clears that a
+                        VMVS receives during an entry do not count
 ``SquashUnlanded``      A squash drops no group that has been written or landed
 ``SquashYoungEnd``      A squash cuts only the young end of a unit stand-in
 ``NothingLost``         A done report finds every group of its instruction landed
@@ -1817,8 +1820,9 @@ Invariant                        Meaning
                                  unless it is an interrupted VMVS, none from it
                                  on. A fault point is the stored fault. An
                                  interrupt point is at the next group to issue,
-                                 every issued group has cleared, and a point
-                                 at a resume element has no lane below it
+                                 every issued group has cleared unless it is a
+                                 VMVS, and a point at a resume element has no
+                                 lane below it
 ``InvariantTrapFault``           A stored fault of an instruction in nvp_trap's
                                  window is on a lane of a group that has
                                  issued, and neither that group nor a later one

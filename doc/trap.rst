@@ -42,12 +42,25 @@ have all cleared when every group below its count is marked. A request that
 already holds some of its register file grants must still be allowed to
 finish, since the collector has opened an entry for it, so nvp_vrf exports
 ``rd_started_o`` and we only decide while H has no started request. If a
-fault turns up among those groups it wins. A VMVS is the one horizon
-instruction that cannot fault, and it is stopped at element 0 whatever it has
-issued, so that the resume runs it whole. If H has issued every group it
+fault turns up among those groups it wins. If H has issued every group it
 clears, the horizon moves on, and we look again. With no uncleared
 instruction left, the trap point is the window's tail tag, the next
 instruction to dispatch.
+
+A VMVS is the one horizon instruction that cannot fault. It is stopped at
+element 0 whatever it has issued, so that the resume runs it whole, and we
+fix the point at it as soon as it is the horizon, without waiting for its
+issued groups. nvp_perm reads the element of a VMVS only after all the permute
+work queued ahead of it, so behind a VREDMAX of eight groups the first clear
+can come more than 20 cycles after detection. Once the element is read, nvp_perm
+clears the remaining groups, issued or not, and the VMVS would then commit
+past a point fixed at it. From the first entry cycle until the squash,
+nvp_trap_ctrl therefore raises ``vmvs_hold_o`` for every VMVS slot, and
+nvp_trap_commit ignores the clears of those slots. The search stops at the
+first VMVS it meets, so every VMVS still uncleared during the entry is the
+trap point or younger and is squashed anyway. The hold is made of the entry
+state and the VMVS flag of each slot, both flops, because the path from the
+clear ports to the registered horizon is the longest one in nvp_trap.
 
 Once the point is fixed, ``hold_o`` stops every new read request, and we wait
 until every older instruction has committed (the commit head equals the trap
@@ -56,7 +69,8 @@ commit at one per cycle and this takes at most 16 cycles. In the cycle after
 that we raise ``squash_o`` for exactly one cycle with the trap tag, the trap
 group and the lanes to keep, and write the record. The assertion
 ``EntryBounded`` checks that this happens within 31 cycles of detection, so
-STATUS changes within 32.
+STATUS changes within 32, and ``PointNeverCommits`` checks that the
+instruction at a fixed point does not commit before its squash.
 
 The squash
 ----------
@@ -255,26 +269,36 @@ testbench that plays the issue stage and the units. It keeps a window of
 random instructions with planned protection, watchpoint and binary32 faults,
 issues their groups in order and clears them a few cycles later, raises
 interrupts, halts and aborts at random, and resumes after a random wait for
-QUIESCENT. A model written from the specification picks the trap point at
-every squash, and the testbench checks the squash fields, the record, the
-taken flags, the saved operand, the status bits and the entry bound. After
+QUIESCENT. Some of the instructions are VMVS, which clear on the permute port
+from the top group down, 1 to 30 cycles after their first group has issued.
+A model written from the specification picks the trap point at every squash,
+and the testbench checks the squash fields, the record, the taken flags, the
+saved operand, the status bits and the entry bound. After
 an abort it raises QUIESCENT 1 to 12 cycles later and checks ``drain_o``
 every cycle and ``restart_o`` at every edge. The run fails unless it sees a
 restart and an entry during a drain. Directed
 cases cover a fault winning over an interrupt, the watchpoint after a fixed
 protection fault trapping once through an interrupt at the same element, a
 halt and an interrupt together, HALT while trapped, irq held high at resume, a
-resume waiting for QUIESCENT, abort from halted and from running, and reset in
+resume waiting for QUIESCENT, abort from halted and from running, reset in
 the middle of an entry and of a pending resume with an APB access in the first
-cycle after reset.
+cycle after reset, and a VMVS behind eight groups of a cleared reduction. Its
+element is read 24 cycles after its first group, and an interrupt, a halt and
+an abort are each swept over 40 start cycles of the program. Each sweep must
+stop at least once at the VMVS with an issued group still waiting.
 
 ``make unit-trap_top`` is the smoke test above, followed by an interrupt and a
 halt in a loop of copies, a load faulting in the last pass of a loop with the
 next outermost loop waiting behind it, an interrupt behind four 64-word stores
 to one bank, an interrupt while the issue window holds a slow load and 15 adds
-that have all committed, and an abort of a long loop, with the records and the final TCM
-checked against hand-worked values. In one run by hand on an earlier tree,
-with the LSU's issue credits switched off, the slow-store case made
+that have all committed, an interrupt swept over a VMVS that waits behind a
+VREDMAX, and an abort of a long loop, with the records and the final TCM
+checked against hand-worked values. The VMVS sweep offers SETVL 64, VREDMAX
+v15, v29, SETA, VMVS v6 element 2 and twelve NOPs back to back and raises
+``irq_req_i`` in each of the first 40 cycles in turn. Every run must raise
+``irq_o`` within 32 cycles of detection, return the element exactly once and
+leave the maximum of v29 in v15. In one run by hand on an earlier tree, with
+the LSU's issue credits switched off, the slow-store case made
 ``EntryBounded`` fire.
 
 The assertion ``FaultHereMatches`` compares the registered fault check with
@@ -293,6 +317,8 @@ Limitations
 - The entry bound relies on every unit that clears at group grain clearing
   an issued group within a few cycles. The LSU does so through its issue
   credits (see "Load-store unit and TCM") and nvp_fma at its rounding stage.
-  A new unit that clears later will make ``EntryBounded`` fire.
+  nvp_perm can hold the clear of a VMVS for more than 20 cycles, which is why
+  the search never waits for a VMVS. A new unit that clears later will make
+  ``EntryBounded`` fire.
 - Squashed loads already in the bank queues still read the TCM. The data is
   dropped, but the reads delay QUIESCENT by up to one bank queue.
