@@ -980,6 +980,20 @@ when its interrupt runs take no interrupt at all.
     interrupt stopped a VMVS at element 8 to 56 instead of 0, and a committed
     VMVS with groups still to read waited for the resume to read them, so the
     reduction behind it never wrote and STATUS.QUIESCENT never rose.
+``trap_vmvs_after_reduction``
+    A VREDMAX of v29 into v15 at VL 64, a SETA and a VMVS of element 2 of v6,
+    which waits behind the reduction, then twelve NOPs. The program runs under
+    one interrupt, one halt or one ABORT per run, at every cycle from 4 to 40
+    after the load, so the request is detected before the VMVS dispatches and
+    while it is the horizon with groups issued. Every run must take exactly its
+    own trap, and every entry must end within 32 cycles of its detection. The
+    testbench times the entry from the ports. An interrupt or halt ends when
+    STATUS shows TRAPPED or HALTED, and the record must change in that cycle
+    too. An abort ends in the cycle in which TRAP_CAUSE first reads 6, and the
+    aborted run is probed and then runs the program again.
+``trap_vmvs_after_reduction_loop``
+    The same sweep with an 18-entry LOOP of count 0 over NOPs after the VMVS,
+    so that the skipped body fills the window behind it.
 
 The COUNT5 figures and the trap counts of every case are written to
 ``build/top/results.txt`` by ``make test-top``.

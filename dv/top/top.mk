@@ -25,7 +25,8 @@ TOP_TESTS := fir biquad \
   trap_2_2 trap_2_3 trap_mixed_1 trap_mixed_2 trap_fp_overflow_group trap_fp_full_horizon \
   trap_chained_reduction trap_chained_reduction_watch trap_chained_reduction_random \
   trap_chained_reduction_binary32 trap_chained_reduction_loops trap_chained_reduction_vmvs \
-  trap_vmvs_interrupt trap_abort trap_abort_queues trap_reset \
+  trap_vmvs_interrupt trap_vmvs_after_reduction trap_vmvs_after_reduction_loop \
+  trap_abort trap_abort_queues trap_reset \
   trap_fill_inner_end abort_open_body resume_vl_lowered \
   axi_random_1 axi_random_2 axi_random_3 axi_rates axi_attributes axi_errors axi_reset axi_incr_carry \
   fir_axi biquad_axi biquad_eq biquad_eq_axi permute_zip_odd fir_double_buffer biquad_double_buffer \

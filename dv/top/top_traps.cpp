@@ -968,6 +968,23 @@ Program vmvs_before_reduction() {
   return p;
 }
 
+// VREDMAX v15, v29 at VL 64, SETA and a VMVS of element 2 of v6, which waits behind the
+// reduction. Twelve NOPs follow, or in the loop form an 18-entry LOOP of count 0 over NOPs.
+Program vmvs_after_reduction(bool skipped_loop) {
+  Program p;
+  p.name = skipped_loop ? "trap_vmvs_after_reduction_loop" : "trap_vmvs_after_reduction";
+  set_register(p, 6, 115);
+  set_register(p, 29, 116);
+  auto& c = p.commands;
+  c.push_back(setvl(64));
+  c.push_back(reduce(kVredmax, 15, 29, false));
+  c.push_back(seta(6, 0x8000));
+  c.push_back(vmvs(6, 2));
+  if (skipped_loop) c.push_back(loop(0, 18));
+  for (int count = 0; count < (skipped_loop ? 18 : 12); ++count) c.push_back(nop());
+  return p;
+}
+
 struct FaultCounts {
   uint64_t protection = 0;
   uint64_t binary32 = 0;
@@ -989,6 +1006,189 @@ bool run_counted_steps(TopBench& bench, const Options& options, const std::vecto
   bench.expect_equal("watchpoint traps", per_step.watchpoint * steps.size(),
                      taken(kCauseWatchpoint));
   if (interrupts && taken(kCauseInterrupt) == 0) bench.fail("no interrupt trap taken");
+  return passed && bench.failures() == 0;
+}
+
+enum class Request { kInterrupt, kHalt, kAbort };
+
+constexpr uint32_t kRequestCause[] = {kCauseInterrupt, kCauseHalt, kCauseAbort};
+const char* const kRequestName[] = {"interrupt", "halt", "abort"};
+constexpr uint64_t kEntryBound = 32;
+
+// The first request after each reset, timed from its detection as the ports show it: the cycle
+// after the edge that samples irq_req_i high, or after the access phase of a CTRL write with
+// HALT or ABORT. An interrupt or halt entry ends when STATUS shows TRAPPED or HALTED, and the
+// record must change in that cycle too. An abort entry raises neither, so it ends in the cycle
+// in which TRAP_CAUSE first reads cause 6. The harness already holds interrupt and halt entries
+// to the limit by irq_o, and an abort only to its 34 cycles to cmd_ready_o, so the limit is
+// checked here for the abort alone.
+class EntryTimer : public PortAgent {
+ public:
+  explicit EntryTimer(TopBench& bench) : bench_(bench) {}
+
+  void sample() override {
+    Vtb_top& top = bench_.dut();
+    const uint64_t now = bench_.cycle();
+    if (!top.rst_ni) {
+      if (open_) bench_.fail(what() + ", no entry end before the reset");
+      seen_ = false;
+      open_ = false;
+      return;
+    }
+    if (!seen_) {
+      detect(top, now);
+    } else if (open_ && now >= detection_) {
+      watch(now);
+    }
+  }
+  void drive() override {}
+
+  uint64_t timed(Request request) const { return count_[index(request)]; }
+  uint64_t last_entry() const { return last_; }
+
+  void report(const Options& options) {
+    char line[320];
+    std::snprintf(line, sizeof line,
+                  "%s entries from detection to STATUS or TRAP_CAUSE: interrupt worst %llu over "
+                  "%llu, halt worst %llu over %llu, abort worst %llu over %llu, limit %llu\n",
+                  options.test.c_str(), count(worst_[0]), count(count_[0]), count(worst_[1]),
+                  count(count_[1]), count(worst_[2]), count(count_[2]), count(kEntryBound));
+    std::fputs(line, stdout);
+    if (FILE* file = std::fopen(options.results.c_str(), "a")) {
+      std::fputs(line, file);
+      std::fclose(file);
+    } else {
+      bench_.fail("cannot write " + options.results);
+    }
+    if (open_) bench_.fail(what() + ", no entry end at the end of the case");
+  }
+
+ private:
+  static size_t index(Request request) { return static_cast<size_t>(request); }
+  static unsigned long long count(uint64_t value) {
+    return static_cast<unsigned long long>(value);
+  }
+
+  void detect(Vtb_top& top, uint64_t now) {
+    const bool ctrl = top.psel_i && top.penable_i && top.pready_o && top.pwrite_i &&
+                      top.paddr_i == NVP_REG_CTRL;
+    if (top.irq_req_i) {
+      request_ = Request::kInterrupt;
+    } else if (ctrl && (top.pwdata_i & NVP_CTRL_ABORT)) {
+      request_ = Request::kAbort;
+    } else if (ctrl && (top.pwdata_i & NVP_CTRL_HALT)) {
+      request_ = Request::kHalt;
+    } else {
+      return;
+    }
+    seen_ = true;
+    open_ = true;
+    detection_ = now + 1;
+  }
+
+  void watch(uint64_t now) {
+    const uint32_t status = bench_.prdata_at(NVP_REG_STATUS, true);
+    const uint32_t cause = bench_.prdata_at(NVP_REG_TRAP_CAUSE, true) & NVP_TRAP_CAUSE_MASK;
+    const uint32_t stopped = status & (NVP_STATUS_TRAPPED | NVP_STATUS_HALTED);
+    const uint64_t latency = now - detection_;
+    if (!stopped && cause == 0) {
+      if (latency > 4 * kEntryBound) {
+        bench_.fail(what() + ", no entry end within " + std::to_string(latency) + " cycles");
+        open_ = false;
+      }
+      return;
+    }
+
+    open_ = false;
+    last_ = latency;
+    const size_t at = index(request_);
+    count_[at]++;
+    worst_[at] = std::max(worst_[at], latency);
+    const uint32_t want = kRequestCause[at];
+    uint32_t want_stopped = want == kCauseHalt ? NVP_STATUS_HALTED : NVP_STATUS_TRAPPED;
+    if (request_ == Request::kAbort) want_stopped = 0;
+    bench_.expect_equal(what() + ", TRAP_CAUSE cause at the entry end", want, cause);
+    bench_.expect_equal(what() + ", STATUS.TRAPPED and HALTED at the entry end", want_stopped,
+                        stopped);
+    if (request_ == Request::kAbort && latency > kEntryBound) {
+      bench_.fail(what() + ", entry took " + std::to_string(latency) + " cycles, limit " +
+                  std::to_string(kEntryBound));
+    }
+  }
+
+  std::string what() const {
+    return std::string(kRequestName[index(request_)]) + " detected in cycle " +
+           std::to_string(detection_);
+  }
+
+  TopBench& bench_;
+  bool seen_ = false;
+  bool open_ = false;
+  Request request_ = Request::kInterrupt;
+  uint64_t detection_ = 0;
+  uint64_t last_ = 0;
+  uint64_t count_[3] = {};
+  uint64_t worst_[3] = {};
+};
+
+HostPlan request_at(Request request, uint64_t delay) {
+  HostPlan plan;
+  if (request == Request::kInterrupt) plan.interrupts.push_back(delay);
+  if (request == Request::kHalt) plan.halts.push_back(delay);
+  if (request == Request::kAbort) plan.abort_at_cycle = delay;
+  return plan;
+}
+
+// The program under one request per run, at every cycle from first to last after load() and
+// for each of the three requests. Each run must take exactly that request's trap. An aborted
+// run is probed and then runs the program again from the state it left.
+bool entry_sweep(TopBench& bench, const Options& options, const Program& program,
+                 uint64_t first, uint64_t last) {
+  EntryTimer timer(bench);
+  bench.attach(&timer);
+  Program again = program;
+  again.name = program.name + "_again";
+  again.tcm_init.clear();
+  again.vreg_init.clear();
+
+  bool passed = true;
+  ProbeCount probes;
+  for (Request request : {Request::kInterrupt, Request::kHalt, Request::kAbort}) {
+    const std::string name = kRequestName[static_cast<size_t>(request)];
+    const uint32_t cause = kRequestCause[static_cast<size_t>(request)];
+    for (uint64_t delay = first; delay <= last && bench.failures() < kHarnessFailureLimit;
+         ++delay) {
+      const int failures = bench.failures();
+      const TrapStats before = bench.trap_stats();
+      const uint64_t timed = timer.timed(request);
+      const HostPlan plan = request_at(request, delay);
+      if (request == Request::kAbort) {
+        start(bench);
+        bench.load(with_readout(program), Traffic{}, false, plan);
+        passed = bench.run(kCycleBound) && passed;
+        if (!bench.aborted()) bench.fail("no abort at cycle " + std::to_string(delay));
+        passed = probe_abort_point(bench, probes) && passed;
+        bench.append(again);
+        passed = bench.run(kCycleBound) && passed;
+      } else {
+        passed = run_probed(bench, with_readout(program), Traffic{}, plan, 1, probes) && passed;
+      }
+
+      const TrapStats& after = bench.trap_stats();
+      bench.expect_equal(name + " run, traps taken", 1, after.total() - before.total());
+      bench.expect_equal(name + " run, traps of cause " + std::to_string(cause), 1,
+                         after.by_cause[cause] - before.by_cause[cause]);
+      if (timer.timed(request) == timed) bench.fail(name + " run, no entry timed");
+      if (bench.failures() == failures) continue;
+      std::printf("%s of %s at cycle %llu after load failed, entry %llu cycles\n", name.c_str(),
+                  program.name.c_str(), static_cast<unsigned long long>(delay),
+                  static_cast<unsigned long long>(timer.last_entry()));
+    }
+  }
+  bench.detach(&timer);
+  bench.report_traps(options.results);
+  report_probes(bench, options, probes);
+  timer.report(options);
   return passed && bench.failures() == 0;
 }
 
@@ -1404,6 +1604,12 @@ void add_trap_cases(std::map<std::string, Case>& all) {
     sweep(steps, vmvs_behind_load(), HostPlan{}, 4, 60, 1);
     sweep(steps, vmvs_before_reduction(), HostPlan{}, 4, 40, 1);
     return run_counted_steps(bench, options, steps, FaultCounts{});
+  };
+  all["trap_vmvs_after_reduction"] = [](TopBench& bench, const Options& options) {
+    return entry_sweep(bench, options, vmvs_after_reduction(false), 4, 40);
+  };
+  all["trap_vmvs_after_reduction_loop"] = [](TopBench& bench, const Options& options) {
+    return entry_sweep(bench, options, vmvs_after_reduction(true), 4, 40);
   };
   all["trap_chained_reduction_vmvs"] = [](TopBench& bench, const Options& options) {
     const Program program = chained_reduction(options.test, true);
