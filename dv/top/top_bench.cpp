@@ -286,6 +286,7 @@ void TopBench::set_reset(bool asserted) {
     dut_->irq_req_i = 0;
     window_.clear();
     detection_ = Detection{};
+    abort_entry_ = AbortEntry{};
   }
 }
 
@@ -511,6 +512,7 @@ void TopBench::sample() {
   }
 
   track_window();
+  time_abort_entry();
 
   // trap entry as the host sees it
   if (dut_->irq_o && (irq_enable_ & 3) && !irq_seen_) {
@@ -745,6 +747,11 @@ uint32_t TopBench::prdata_at(uint32_t addr, bool read) {
   dut_->eval();
   restore_coverage();
   return data;
+}
+
+bool TopBench::ctrl_access(uint32_t bits) const {
+  return dut_->psel_i && dut_->penable_i && dut_->pready_o && !dut_->pslverr_o &&
+         dut_->pwrite_i && dut_->paddr_i == NVP_REG_CTRL && (dut_->pwdata_i & bits) != 0;
 }
 
 void TopBench::apb_abort() {

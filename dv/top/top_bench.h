@@ -67,6 +67,8 @@ struct TrapStats {
   uint64_t total_latency = 0;
   uint64_t fault_measured[4] = {};  // fault entries by cause, timed from detection
   uint64_t fault_worst[4] = {};
+  uint64_t abort_measured = 0;      // ABORT entries while running or idle
+  uint64_t abort_worst = 0;
   uint64_t filling = 0;          // trap points while the loop buffer fills
   uint64_t from_buffer = 0;      // trap points in a later pass of a body
   uint64_t total() const {
@@ -133,6 +135,8 @@ class TopBench {
   void apb_abort();
   uint32_t apb_rdata() const { return apb_rdata_; }
   bool apb_error() const { return apb_error_; }
+  // Access phase of an accepted CTRL write with one of bits set, the cycle before its detection
+  bool ctrl_access(uint32_t bits) const;
   // prdata_o of this cycle with PADDR at addr for one evaluation, and with PSEL high and PWRITE
   // low when read is set. The inputs and the coverage counters are put back.
   uint32_t prdata_at(uint32_t addr, bool read);
@@ -215,6 +219,7 @@ class TopBench {
   void write_region(int index, const nvp::Region& region);
   void write_watchpoint(int index, const nvp::Watchpoint& watchpoint);
   void host_requests();
+  void time_abort_entry();
   void stop_sending();
   void after_abort();
 
@@ -319,6 +324,16 @@ class TopBench {
   bool aborted_ = false;
   bool abort_done_ = false;
   bool hold_request_ = false;
+
+  // ABORT entry as the ports show it, with the record read in the access phase of the write
+  struct AbortEntry {
+    bool open = false;
+    uint64_t detection = 0;
+    uint32_t cause = 0;
+    uint32_t position = 0;
+    uint32_t scalar = 0;
+  };
+  AbortEntry abort_entry_;
 
   // commit tags
   bool tag_known_ = false;

@@ -149,6 +149,63 @@ void TopBench::request_abort() {
   halt_pending_ = false;
 }
 
+// An ABORT while running or idle is an entry that ends when the record is written, with TRAPPED
+// and HALTED left low. The record is read at the ports every cycle and compared with its value in
+// the access phase of the write. A unit trapped or halted at the detection keeps its record.
+void TopBench::time_abort_entry() {
+  if (!abort_entry_.open) {
+    if (!ctrl_access(NVP_CTRL_ABORT)) return;
+    abort_entry_.open = true;
+    abort_entry_.detection = cycle_ + 1;
+    abort_entry_.cause = prdata_at(NVP_REG_TRAP_CAUSE, true);
+    abort_entry_.position = prdata_at(NVP_REG_TRAP_POS, true);
+    abort_entry_.scalar = prdata_at(NVP_REG_TRAP_SCALAR, true);
+    return;
+  }
+
+  const uint64_t detection = abort_entry_.detection;
+  const uint64_t latency = cycle_ - detection;
+  const uint32_t stopped = prdata_at(NVP_REG_STATUS, true) & kStatusStopped;
+  if (latency == 0 && stopped) {
+    abort_entry_.open = false;
+    return;
+  }
+
+  const uint32_t cause_word = prdata_at(NVP_REG_TRAP_CAUSE, true);
+  const bool written = cause_word != abort_entry_.cause ||
+                       prdata_at(NVP_REG_TRAP_POS, true) != abort_entry_.position ||
+                       prdata_at(NVP_REG_TRAP_SCALAR, true) != abort_entry_.scalar;
+  const std::string what = "ABORT requested at cycle " +
+                           std::to_string(detection - std::min(detection, load_cycle_ + 2)) +
+                           " after load, detected in cycle " + std::to_string(detection);
+  if (!written && !stopped) {
+    if (latency > 0 && dut_->cmd_ready_o) {
+      fail(what + ", complete after " + std::to_string(latency) +
+           " cycles with the trap record unchanged");
+      abort_entry_.open = false;
+    } else if (latency > 4 * kEntryLimit) {
+      fail(what + ", no entry end within " + std::to_string(latency) + " cycles");
+      abort_entry_.open = false;
+    }
+    return;
+  }
+
+  abort_entry_.open = false;
+  stats_.abort_measured++;
+  stats_.abort_worst = std::max(stats_.abort_worst, latency);
+  if (trace_) {
+    std::printf("abort entry from cycle %llu ended after %llu cycles: TRAP_CAUSE %s\n",
+                static_cast<unsigned long long>(detection),
+                static_cast<unsigned long long>(latency), hex(cause_word).c_str());
+  }
+  expect_equal(what + ", TRAP_CAUSE cause at the entry end", nvp::kCauseAbort, cause_word & 7);
+  expect_equal(what + ", STATUS.TRAPPED and HALTED at the entry end", 0, stopped);
+  if (latency > kEntryLimit) {
+    fail(what + ", entry took " + std::to_string(latency) + " cycles, limit " +
+         std::to_string(kEntryLimit));
+  }
+}
+
 // Nothing more is offered, so no command arrives after the ABORT write
 void TopBench::stop_sending() {
   command_offered_ = false;
@@ -504,18 +561,20 @@ void TopBench::check_against_reference() {
 
 void TopBench::report_traps(const std::string& results_file) {
   auto count = [](uint64_t value) { return static_cast<unsigned long long>(value); };
-  char line[640];
+  char line[720];
   std::snprintf(line, sizeof line,
                 "%s trap points %llu (protection %llu, binary32 %llu, watchpoint %llu, "
                 "interrupt %llu, halt "
                 "%llu, abort %llu; %llu while the loop buffer fills, %llu from the buffer), entry "
-                "latency worst %llu cycles over %llu interrupts and halts, from detection at the "
+                "latency worst %llu cycles over %llu interrupts and halts and %llu over %llu abort "
+                "entries, from detection at the "
                 "unit boundaries worst %llu over %llu protection, %llu over %llu binary32 and "
                 "%llu over %llu watchpoint traps, limit %llu\n",
                 test_.c_str(), count(stats_.total()), count(stats_.by_cause[1]),
                 count(stats_.by_cause[2]), count(stats_.by_cause[3]), count(stats_.by_cause[4]),
                 count(stats_.by_cause[5]), count(stats_.by_cause[6]), count(stats_.filling),
                 count(stats_.from_buffer), count(stats_.worst), count(stats_.measured),
+                count(stats_.abort_worst), count(stats_.abort_measured),
                 count(stats_.fault_worst[nvp::kCauseProtection]),
                 count(stats_.fault_measured[nvp::kCauseProtection]),
                 count(stats_.fault_worst[nvp::kCauseBinary32]),

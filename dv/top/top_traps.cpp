@@ -1019,9 +1019,9 @@ constexpr uint64_t kEntryBound = 32;
 // after the edge that samples irq_req_i high, or after the access phase of a CTRL write with
 // HALT or ABORT. An interrupt or halt entry ends when STATUS shows TRAPPED or HALTED, and the
 // record must change in that cycle too. An abort entry raises neither, so it ends in the cycle
-// in which TRAP_CAUSE first reads cause 6. The harness already holds interrupt and halt entries
-// to the limit by irq_o, and an abort only to its 34 cycles to cmd_ready_o, so the limit is
-// checked here for the abort alone.
+// in which TRAP_CAUSE first reads cause 6. The harness holds every entry to the limit itself,
+// interrupts and halts by irq_o and aborts by the record, so the figures here are a second
+// measurement of the same entries.
 class EntryTimer : public PortAgent {
  public:
   explicit EntryTimer(TopBench& bench) : bench_(bench) {}
@@ -1070,13 +1070,11 @@ class EntryTimer : public PortAgent {
   }
 
   void detect(Vtb_top& top, uint64_t now) {
-    const bool ctrl = top.psel_i && top.penable_i && top.pready_o && top.pwrite_i &&
-                      top.paddr_i == NVP_REG_CTRL;
     if (top.irq_req_i) {
       request_ = Request::kInterrupt;
-    } else if (ctrl && (top.pwdata_i & NVP_CTRL_ABORT)) {
+    } else if (bench_.ctrl_access(NVP_CTRL_ABORT)) {
       request_ = Request::kAbort;
-    } else if (ctrl && (top.pwdata_i & NVP_CTRL_HALT)) {
+    } else if (bench_.ctrl_access(NVP_CTRL_HALT)) {
       request_ = Request::kHalt;
     } else {
       return;
@@ -1110,10 +1108,6 @@ class EntryTimer : public PortAgent {
     bench_.expect_equal(what() + ", TRAP_CAUSE cause at the entry end", want, cause);
     bench_.expect_equal(what() + ", STATUS.TRAPPED and HALTED at the entry end", want_stopped,
                         stopped);
-    if (request_ == Request::kAbort && latency > kEntryBound) {
-      bench_.fail(what() + ", entry took " + std::to_string(latency) + " cycles, limit " +
-                  std::to_string(kEntryBound));
-    }
   }
 
   std::string what() const {
