@@ -702,6 +702,20 @@ an interrupt or a halt, detection is taken from the ports (the cycle after the
 sampling edge of ``irq_req_i``, or after the access phase of the CTRL.HALT
 write).
 
+An ABORT written while the unit runs or is idle is an entry too, but it raises
+neither TRAPPED nor HALTED, so ``irq_o`` stays low. Its detection is the cycle
+after the access phase of the write. The harness reads TRAP_CAUSE, TRAP_POS and
+TRAP_SCALAR at the ports in every cycle from then on, and the entry ends in the
+first cycle in which the record differs from the one read in the access phase.
+The record must then hold cause 6 with TRAPPED and HALTED low. The case fails
+when the entry takes more than 32 cycles, or when ``cmd_ready_o`` rises again
+with the record unchanged. An ABORT that finds the unit trapped or halted in
+its detection cycle keeps the record and is not an entry. An ABORT sent while
+the unit runs is also held to 34 cycles from the write to the rise of
+``cmd_ready_o``. With the limit lowered to 8 cycles on a copy of the harness,
+``trap_abort_queues`` failed on its two aborts requested 10 cycles after the
+load, whose entries take 9 cycles.
+
 For a protection fault, a binary32 exception or a watchpoint, the harness
 works out the detection cycle from what crosses the unit boundaries, and never
 from inside nvp_trap, so a slow path from a unit's fault into nvp_trap counts
@@ -735,8 +749,8 @@ cycle, or when the harness has no detection of the same cause and element
 before the entry. A dispatch with groups to run whose ``may_trap`` disagrees
 with the list above fails as well, because the window would then differ from
 the one nvp_trap keeps.
-Each case prints the worst latency of the interrupts and halts together and of
-each fault cause on its own.
+Each case prints the worst latency of the interrupts and halts together, of
+the abort entries and of each fault cause on its own.
 
 In one run of every ``trap_*`` and ``fp_trap_*`` case and ``trap_levels`` on
 the harness of commit 05d69a2, every fault trap found its detection, and the
