@@ -36,8 +36,9 @@ nvp_loop     Fetch from the FIFO or the 64-entry loop buffer, three loop levels,
              copies
 nvp_issue    16-entry dispatch window, ready bit per register and group, group
              issue to the five units
-nvp_vrf      Four banks per lane behind a row of bank registers, age-ordered
-             read and write arbiters, operand collection per unit
+nvp_vrf      Four banks per lane behind a row of bank registers, an age-ordered
+             read arbiter, a write arbiter that serves binary32 writes first and
+             the other ports by age, operand collection per unit
 nvp_mac      Q31 and Q15-pair multiply-accumulate with 80-bit accumulators,
              fixed-point arithmetic and logic
 nvp_fma      binary32 fused multiply-add, add, multiply, compares, min, max

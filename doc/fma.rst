@@ -58,7 +58,10 @@ up behind a stall. The chain starts at ``wr_gnt_i``, and a skid register in
 front of OP keeps it off ``opnd_ready_o``, as in nvp_mac. The WR queue is
 three entries deep so that a trapping instruction, whose groups each wait two
 cycles for their own clear, still takes one group per cycle. A longer hold
-fills the queue and stalls NM.
+fills the queue and stalls NM. nvp_vrf grants binary32 writes ahead of every
+other unit, so the WR head waits only for the horizon, and the groups behind
+it reach their trap check in a bounded time (see "Register file (nvp_vrf)",
+section "Writes").
 
 The second operand follows nvp_mac exactly. With SRC 2 the element operand
 comes with the first group and is kept in a register for the later ones.

@@ -36,7 +36,8 @@ unit-loop           Nested loops with coinciding ends, counts 0, 1 and 65,535,
 unit-issue          The three scoreboard rules, group order, horizon and
                     commit, SYNC, window occupancy, full rate without stalls
 unit-vrf            Every operand against a register file model, age order of
-                    grants, progress of the oldest, full rate without conflicts
+                    read grants, write grants with the binary32 port first,
+                    progress of the oldest, full rate without conflicts
 unit-mac            Every fixed-point function in both formats, every rounding
                     and saturation choice, every legal readout shift with
                     negative SHIFT included, accumulator mapping, write-grant

@@ -150,13 +150,28 @@ hold 0 when nothing is granted.
 Writes
 ------
 
-Each bank takes one write per cycle from the oldest of the ``wrreq_i`` ports
-that target it. ``wr_gnt_o[p]`` is high in the granting cycle, and
-``wrdone_o[b]`` reports the register and group when the write reaches the RAM.
-Only lanes whose ``mask`` bit is set are written. The two rotator ports carry
-the same tag but write neighbouring registers of one group, which always sit
-in different banks. Where tags are equal the lower port index wins, only to
-keep the order total.
+Each bank takes one write per cycle. The binary32 port wins every bank it
+asks for, and otherwise the oldest of the ``wrreq_i`` ports that target the
+bank wins. ``wr_gnt_o[p]`` is high in the granting cycle, and ``wrdone_o[b]``
+reports the register and group when the write reaches the RAM. Only lanes
+whose ``mask`` bit is set are written. The two rotator ports carry the same
+tag but write neighbouring registers of one group, which always sit in
+different banks. Where tags are equal the lower port index wins, only to keep
+the order total.
+
+The binary32 port goes first because of trap entry. A binary32 instruction
+with a trap enabled clears each group as it enters the WR queue of nvp_fma,
+the groups behind a full queue wait unchecked, and a trap entry waits for
+every issued group of the horizon to pass its checks. Under age order an older
+rotator instruction, which writes two registers every other cycle, can take
+the bank of the binary32 head on every second cycle and halve the binary32
+rate for as long as it runs. For example, a rotator writing v7 and v8 at
+group g while a VFADD into v6 writes group g+2 meets it again two cycles
+later at the next bank. The entry bound of 32 cycles has no room for the
+delay this adds to the last clears. With the binary32 port first, the WR head
+waits only for the horizon, and the other units absorb the stall in their own
+output queues. The binary32 stream takes one bank per cycle at most, so every
+other port still gets its bank within the length of that stream.
 
 Read and write of one word
 --------------------------
@@ -229,6 +244,7 @@ Assertion                      Meaning
 ``GrantValid``, ``IssueValid`` No grant or issue for an invalid request
 ``OneReadPerBank``,            At most one read and one write per bank and cycle
 ``OneWritePerBank``
+``FmaNeverWaits``              A binary32 write request is granted in its cycle
 ``NoOverflow``                 A new request starts only when its collector has room
 ``ReadTagsDistinct``           Two valid read requests never carry the same tag
 ``SameWordReadWrite``          No read and write of one bank word in one cycle at
@@ -258,12 +274,13 @@ spacing the banks accept.
 Every register is first written through the write ports, so no read returns X.
 Each unit's requests use only the operands and ``grp.disp`` fields of that unit.
 
-Every cycle the testbench checks the write grants exactly against the oldest
-request per bank. In the next cycle it expects ``wrdone_o`` to report each
-granted write and the bank write port of every lane to carry it, with the
-lane enables of the mask, the word and the data, and nothing else. The model
-takes the write in that cycle. The read grants are taken from the read
-arbiter's bank outputs, because the bank ports show them one cycle later. From
+Every cycle the testbench checks the write grants exactly against the rule
+above, the binary32 port first and otherwise the oldest request per bank. In
+the next cycle it expects ``wrdone_o`` to report each granted write and the
+bank write port of every lane to carry it, with the lane enables of the mask,
+the word and the data, and nothing else. The model takes the write in that
+cycle. The read grants are taken from the read arbiter's bank outputs, because
+the bank ports show them one cycle later. From
 them the testbench works out which operand each grant served and fails if that
 is not the first waiting operand of a valid request in that bank, or if an
 older request that surely has room also waited for the bank. A request surely
@@ -299,12 +316,17 @@ Squash, two seeds           10,000 cycles each, squash in 2% and withdrawal of a
 Rate, three banks           MAC alone, VS1 to VS3 in three banks, 200 groups in 200 cycles
 Rate, two units             MAC and FMA on disjoint bank pairs, 200 groups each
 Rate, one bank              MAC with VS1 and VS2 in one bank, 100 groups in 200 cycles
+Binary32 beside rotator     The binary32 port writes a group per cycle while the
+                            rotator ports write with an older tag every other cycle,
+                            one bank ahead. All 64 binary32 writes must be granted
+                            in 64 cycles, where age order would give 32
 =========================== =========================================================
 
 The test fails when a coverage count stays at zero: contended banks, requests
 issued over several cycles, requests without reads, element reads, two
-operands in one bank, a stalled unit, contended write banks, masked writes,
-squashes, squashed groups, trimmed groups and withdrawn requests.
+operands in one bank, a stalled unit, contended write banks, binary32 writes
+granted ahead of an older port, masked writes, squashes, squashed groups,
+trimmed groups and withdrawn requests.
 
 To keep every bank read traceable to one request, the random traffic never
 lets two units wait for the same register group at once. Two operands of one

@@ -1,8 +1,9 @@
 // Write arbiter of the register file. Each bank takes one group write per
-// cycle from the oldest requesting port. The grant goes back to the port in the
-// same cycle, and the granted write leaves here for the bank registers in
-// nvp_vrf, which hand it to the RAM in the next cycle. Lanes outside the
-// request mask keep their old contents.
+// cycle, from the binary32 port when it asks for the bank and otherwise from
+// the oldest requesting port. The grant goes back to the port in the same
+// cycle, and the granted write leaves here for the bank registers in nvp_vrf,
+// which hand it to the RAM in the next cycle. Lanes outside the request mask
+// keep their old contents.
 `include "nvp_assert.svh"
 
 module nvp_vrf_write
@@ -47,12 +48,21 @@ module nvp_vrf_write
   // The two rotator ports carry the same tag but always write neighbouring
   // registers of one group, which sit in different banks. Any other tie goes
   // to the lower port.
+  // The binary32 port goes ahead of older ports. A trapping binary32 group
+  // clears only when it enters the WR queue of nvp_fma, so write stalls there
+  // would hold back the clears that a trap entry waits for.
   always_comb begin
     beats = '0;
     for (int p = 0; p < NVP_WPORTS; p++) begin
       for (int q = p + 1; q < NVP_WPORTS; q++) begin
         beats[p][q] = nvp_older(wrreq_i[p].tag, wrreq_i[q].tag) ||
             (wrreq_i[p].tag == wrreq_i[q].tag);
+        if (p == NVP_WP_FMA) begin
+          beats[p][q] = 1'b1;
+        end
+        if (q == NVP_WP_FMA) begin
+          beats[p][q] = 1'b0;
+        end
         beats[q][p] = !beats[p][q];
       end
     end
@@ -101,6 +111,8 @@ module nvp_vrf_write
                 ))
     `NVP_ASSERT_KNOWN(GrantKnown, wr_gnt_o[p])
   end
+
+  `NVP_ASSERT(FmaNeverWaits, !wrreq_i[NVP_WP_FMA].valid || wr_gnt_o[NVP_WP_FMA])
 
   for (genvar b = 0; b < NVP_BANKS; b++) begin : g_bank_check
     `NVP_ASSERT(OneWritePerBank, $onehot0(win[b]))

@@ -18,7 +18,8 @@ module tb_vrf;
     ModeRandom,
     ModeRateThree,
     ModeRatePair,
-    ModeRateSameBank
+    ModeRateSameBank,
+    ModeWriteBeside
   } mode_e;
 
   typedef struct {
@@ -179,12 +180,20 @@ module tb_vrf;
   int cover_same_bank;
   int cover_write_contended;
   int cover_write_masked;
+  int cover_write_fma_first;
   int cover_full_stall;
   int cover_squash;
   int cover_dropped;
   int cover_trimmed;
   int cover_withdrawn;
   int checks;
+
+  // Binary32 writes beside an older rotator stream
+  int beside_fma_group;
+  int beside_rot_group;
+  nvp_tag_t beside_rot_tag;
+  int fma_requests;
+  int fma_grants;
 
   function automatic void fail(string what);
     $display("%0t cycle %0d: %s", $time, cycle, what);
@@ -474,6 +483,39 @@ module tb_vrf;
     reserved[vreg][group] = 1'b1;
   endfunction
 
+  // One write of a directed stream, with its tag and word given
+  function automatic void place_write(int p, nvp_tag_t tag, int vreg, int group);
+    nvp_wrreq_t w;
+    w = '0;
+    w.valid = 1'b1;
+    w.tag = tag;
+    w.vreg = NVP_VREG_W'(vreg);
+    w.group = NVP_GROUP_W'(group);
+    w.mask = '1;
+    wr_req[p] = w;
+    for (int l = 0; l < Lanes; l++) begin
+      wr_data[p][l] = rnd();
+    end
+    wr_wait[p] = 0;
+    reserved[vreg][group] = 1'b1;
+  endfunction
+
+  // The binary32 port writes v20 a group per cycle. Every other cycle the
+  // rotator ports write one group of v24 and v25 with an older tag, starting
+  // one bank ahead, so under age order the binary32 stream would lose every
+  // second cycle to them and fall to half rate.
+  function automatic void beside_writes();
+    if (!wr_req[NVP_WP_FMA].valid) begin
+      place_write(NVP_WP_FMA, beside_rot_tag + 1'b1, 20, beside_fma_group % Groups);
+      beside_fma_group++;
+    end
+    if (cycle % 2 == 0 && !wr_req[NVP_WP_ROT0].valid && !wr_req[NVP_WP_ROT1].valid) begin
+      place_write(NVP_WP_ROT0, beside_rot_tag, 24, beside_rot_group % Groups);
+      place_write(NVP_WP_ROT1, beside_rot_tag, 25, beside_rot_group % Groups);
+      beside_rot_group++;
+    end
+  endfunction
+
   // Drop every request, as the units do in reset
   function automatic void drop_all();
     for (int f = 0; f < NVP_FUS; f++) begin
@@ -504,8 +546,12 @@ module tb_vrf;
     squash_i = '0;
     if (mode == ModeRandom && chance(squash_percent) && !any_partial()) start_squash();
     if (squash_now) squash_i = squash_point;
+    if (mode == ModeWriteBeside) beside_writes();
     for (int p = 0; p < NVP_WPORTS; p++) begin
-      if (!wr_req[p].valid && mode != ModeIdle && chance(write_percent)) new_write(p);
+      if (!wr_req[p].valid && mode != ModeIdle && mode != ModeWriteBeside &&
+          chance(write_percent)) begin
+        new_write(p);
+      end
       wrreq_i[p]   = wr_req[p];
       wr_data_i[p] = wr_data[p];
     end
@@ -523,12 +569,13 @@ module tb_vrf;
       rdreq_i[f] = rd_req[f];
       opnd_ready_i[f] = rate || chance(ready_percent);
     end
-    if (chance(25) && !tag_held(base)) base++;
+    if (mode != ModeWriteBeside && chance(25) && !tag_held(base)) base++;
   endfunction
 
-  // Write side: the oldest request per bank is granted in its cycle. The write
-  // reaches the bank in the next cycle, with its lanes, word and data, and
-  // wrdone_o reports it there. The model takes it in that cycle too.
+  // Write side: the binary32 port, or else the oldest request, is granted per
+  // bank in its cycle. The write reaches the bank in the next cycle, with its
+  // lanes, word and data, and wrdone_o reports it there. The model takes it in
+  // that cycle too.
   function automatic void check_writes();
     logic [NVP_WPORTS-1:0] expected;
     for (int b = 0; b < Banks; b++) begin
@@ -561,16 +608,21 @@ module tb_vrf;
     expected = '0;
     for (int b = 0; b < Banks; b++) begin
       int winner;
+      int oldest;
       int requests;
       winner   = -1;
+      oldest   = -1;
       requests = 0;
       for (int p = 0; p < NVP_WPORTS; p++) begin
         if (wr_req[p].valid && bank_of(wr_req[p].vreg, wr_req[p].group) == b) begin
           requests++;
-          if (winner < 0 || nvp_older(wr_req[p].tag, wr_req[winner].tag)) winner = p;
+          if (oldest < 0 || nvp_older(wr_req[p].tag, wr_req[oldest].tag)) oldest = p;
+          if (p == NVP_WP_FMA) winner = p;
         end
       end
+      if (winner < 0) winner = oldest;
       if (requests > 1) cover_write_contended++;
+      if (winner == NVP_WP_FMA && oldest != NVP_WP_FMA) cover_write_fma_first++;
       if (winner >= 0) begin
         expected[winner] = 1'b1;
         bank_write[b] = wr_req[winner];
@@ -581,6 +633,10 @@ module tb_vrf;
       fail($sformatf("write grants %b, expected %b", wr_gnt_o, expected));
     end
     checks++;
+    if (mode == ModeWriteBeside) begin
+      fma_requests += int'(wr_req[NVP_WP_FMA].valid);
+      fma_grants += int'(wr_gnt_o[NVP_WP_FMA]);
+    end
 
     for (int p = 0; p < NVP_WPORTS; p++) begin
       if (wr_gnt_o[p]) begin
@@ -859,6 +915,25 @@ module tb_vrf;
     drain();
   endtask
 
+  // Binary32 writes keep one group per cycle beside the older rotator stream
+  task automatic run_beside(int cycles);
+    beside_fma_group = 0;
+    beside_rot_group = 3;
+    beside_rot_tag = base;
+    run(ModeWriteBeside, 4, 0, 0, 100);
+    fma_requests = 0;
+    fma_grants = 0;
+    run(ModeWriteBeside, cycles, 0, 0, 100);
+    $display("binary32 beside the rotator: %0d writes granted of %0d asked in %0d cycles",
+             fma_grants, fma_requests, cycles);
+    if (fma_grants != fma_requests || fma_grants < cycles - 1) begin
+      fail($sformatf("binary32 port: %0d writes granted of %0d asked in %0d cycles", fma_grants,
+                     fma_requests, cycles));
+    end
+    checks++;
+    drain();
+  endtask
+
   function automatic void check_rate(mode_e rate_mode, int cycles);
     int issued;
     int taken;
@@ -967,17 +1042,20 @@ module tb_vrf;
     run_rate(ModeRatePair, 200);
     run_rate(ModeRateSameBank, 200);
     check_backdoor();
+    run_beside(64);
+    check_backdoor();
 
     $display("coverage: contended banks %0d, partial issues %0d, no-read issues %0d",
              cover_contended, cover_partial, cover_no_ops);
     $display("coverage: element reads %0d, same-bank operand pairs %0d, full units %0d",
              cover_elem, cover_same_bank, cover_full_stall);
-    $display("coverage: contended write banks %0d, masked writes %0d", cover_write_contended,
-             cover_write_masked);
+    $display("coverage: contended write banks %0d, masked writes %0d, binary32 ahead %0d",
+             cover_write_contended, cover_write_masked, cover_write_fma_first);
     $display("coverage: squashes %0d, groups dropped %0d, trimmed %0d, requests withdrawn %0d",
              cover_squash, cover_dropped, cover_trimmed, cover_withdrawn);
     if (cover_contended == 0 || cover_partial == 0 || cover_no_ops == 0 || cover_elem == 0 ||
         cover_same_bank == 0 || cover_full_stall == 0 || cover_write_contended == 0 ||
+        cover_write_fma_first == 0 ||
         cover_write_masked == 0 || cover_squash == 0 || cover_dropped == 0 ||
         cover_trimmed == 0 || cover_withdrawn == 0) begin
       fail("a coverage goal was not reached");

@@ -160,7 +160,8 @@ ROW_PERM
   coinciding ends), eight address registers with linear and circular
   post-modify, run-ahead and committed copies (nvp_loop).
 - 16-entry dispatch window, ready bit per register and group, chaining at
-  group grain, age-ordered register file arbiters (nvp_issue, nvp_vrf).
+  group grain, register file arbiters by age, with binary32 writes first
+  (nvp_issue, nvp_vrf).
 - Commit horizon and in-order commit, with every architectural write held
   behind the horizon. Precise traps on protection faults, enabled binary32
   overflow and invalid, watchpoints, host interrupts and debug halt, resume
