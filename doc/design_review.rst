@@ -161,10 +161,28 @@ results".
      - SHIFT is signed, -32 to 31, and a readout shifts right by n = F + SHIFT, from 0 to 62 in Q31 and 0 to 46 in Q15. The Q2.30 product reads out with SHIFT -1. A readout with n below 0 is an undefined encoding, and decode rejects it
      - ``unit-mac`` (every legal SHIFT of both formats on VMUL, VRDACC and WB readouts under every rounding mode with saturation on and off, n = 0 and the largest n); ``unit-cmdq`` (Q31 SHIFT -31 and Q15 SHIFT -15 accepted, -32 and -16 rejected, SHIFT -32 accepted on VADD and on VMAC without WB); ``biquad_eq``, ``biquad_eq_axi`` and ``biquad-eq-accuracy``, in which the Q2.30 sections read out with SHIFT -1 and the Q3.29 high shelf with SHIFT -2; ``readout_shift_q31``, ``readout_shift_q15`` and ``readout_shift_rejected``
 
+   * - 6-1
+     - Medium
+     - SETVL 64, VREDMAX v15, v29, VMVS v6 element 2, NOPs, with an interrupt detected once the VMVS has issued a group but before the permute unit reads its element. The interrupt rule waited for the VMVS's issued groups, which clear only after the reduction ahead of it, and entry took 33 cycles. The specification also listed only loads, stores and binary32 instructions as uncleared, so it did not say that a VMVS holds the horizon or where an entry stops at it
+     - An entry fixes the trap point at a VMVS horizon at once, at element 0 or the resume element, and nvp_trap ignores the clears of VMVS slots from the first entry cycle until the squash, so the VMVS cannot commit past the point. The specification names a VMVS as uncleared until its element is read, and the interrupt rule's first step puts the point at it whatever it has issued
+     - ``unit-trap`` (interrupt, halt and abort swept over 40 start cycles with the VMVS clear held 24 cycles behind a reduction); ``unit-trap_top`` (the program above, the request in cycles 0 to 39, each entry checked against 32 cycles); ``trap_vmvs_after_reduction`` and ``trap_vmvs_after_reduction_loop`` (interrupt, halt and ABORT swept over 37 cycles each, every entry held to 32 cycles); assertions ``EntryBounded`` and ``PointNeverCommits``
+   * - 6-2
+     - Medium
+     - MODE.TRAP_OVF set, VFADD v10, v2, v6, VLD v2 with a stride of 16 bytes, VFADD v2, v3, v1, VROTA v7, v9, v3, VFADD v6, v11, v1, VFADD v2, v11, v4 and 16 NOPs, with an interrupt 63 cycles after the first command. The older rotator took the bank of the binary32 write head every other cycle, the binary32 groups behind it waited unchecked, and entry took 33 cycles
+     - The write arbiter serves the binary32 port first and the others by age. The specification says so under "Concurrency"
+     - ``unit-vrf`` (binary32 writes every cycle beside older rotator writes one bank ahead, all 64 granted, and the assertion ``FmaNeverWaits``); the random trap cases with binary32 traps enabled
+   * - 6-3
+     - Low
+     - A younger stream of VL-8 binary32 instructions into registers that share one bank delays an older MAC write-back into that bank, and nothing stated how long
+     - None in the design. The specification states that a younger binary32 stream can slow an older stream's write-back. The longest delay is not measured (known issues in the README)
+     - Not covered by a test
+
 Rows R1 to R12 come from the first review, rows 2-1 to 2-5 from the second, and
 rows 3-1 to 3-6 from the review of the AXI4 slave that accepts addresses ahead
 of its data. Row 3-7 came up when the slave's ready outputs were moved to
 flops. Rows 4-1 and 4-2 record gaps found when the specification was read
 against nvp_lsu, and row 4-3 came up when the reset was taken out of the
 command and APB readies. Row 5-1 records a change of the specification rather
-than a review finding.
+than a review finding. Rows 6-1 and 6-2 came up as trap entries of 33 cycles in
+tests, and rows 6-1 to 6-3 were then checked by a review of the two fixes
+from the documents alone.

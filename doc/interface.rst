@@ -982,8 +982,9 @@ Uncleared instructions and the horizon
 
 Only loads, stores and binary32 instructions whose mode enables a trap can
 trap by themselves. Such an instruction is uncleared until every one of its
-groups has passed its checks. Every other instruction is cleared when it is
-dispatched. The horizon is the oldest uncleared instruction. A protection,
+groups has passed its checks. A VMVS cannot trap but is uncleared until the
+permute unit has read its element (see "Permute instructions (UNIT 4)"). Every other instruction is
+cleared when it is dispatched. The horizon is the oldest uncleared instruction. A protection,
 binary32 or watchpoint cause is detected in the cycle in which it is the first
 fault of the horizon instruction and every lower group of that instruction has
 passed its checks. A fault of a younger instruction waits until that
@@ -1011,15 +1012,18 @@ an uncleared instruction is issued. Cleared instructions in the window go on
 issuing. The trap point is then found as follows, starting with H, the horizon
 instruction:
 
-1. Wait until every group of H that has issued has passed its checks.
-2. If one of them faulted, the trap point is that fault, with its own cause
+1. If H is a VMVS, the trap point is H at element 0, or at the resume element
+   if H is the resumed instruction, whatever H has issued or read. The
+   following steps apply to the other instructions.
+2. Wait until every group of H that has issued has passed its checks.
+3. If one of them faulted, the trap point is that fault, with its own cause
    (the interrupt or halt is not taken).
-3. Otherwise, if H has groups that have not issued, the trap point is H at the
+4. Otherwise, if H has groups that have not issued, the trap point is H at the
    first element of its first unissued group. If H is the resumed instruction
    (see Resume), the element is never below the resume element.
-4. Otherwise H clears, and the rule applies again to the next uncleared
+5. Otherwise H clears, and the rule applies again to the next uncleared
    instruction.
-5. With no uncleared instruction left in the window, the trap point is the
+6. With no uncleared instruction left in the window, the trap point is the
    next instruction to dispatch, at element 0, or at the resume element if it
    is the resumed instruction.
 
@@ -1484,6 +1488,9 @@ Concurrency
   three-source binary32 stream beside a two-source MAC stream asks for five,
   and the older stream is served first. Peak rates of different formats are
   not all available at once.
+- Each bank takes one group write per cycle. A binary32 write goes first and
+  the other writes go oldest first, so a younger binary32 stream can slow the
+  write-back of an older stream of another unit.
 - Each bank runs a frame of four cycles, counted by a free-running counter
   from reset. Phase 0 belongs to the AXI slave, used or not, and phases 1 to 3
   to the core, whose accesses are taken a cycle ahead, in phases 0 to 2.

@@ -170,8 +170,13 @@ group g while a VFADD into v6 writes group g+2 meets it again two cycles
 later at the next bank. The entry bound of 32 cycles has no room for the
 delay this adds to the last clears. With the binary32 port first, the WR head
 waits only for the horizon, and the other units absorb the stall in their own
-output queues. The binary32 stream takes one bank per cycle at most, so every
-other port still gets its bank within the length of that stream.
+output queues. The binary32 stream takes one bank per cycle at most, so the
+other ports keep the other three banks, and a write into the bank that the
+binary32 stream holds waits until the stream moves on. A stream stays in one
+bank only while its instructions are one group long and write registers that
+share that bank, and a register is written again only after its last write
+has set its ready bit, so such a run is short. No test measures the longest
+wait.
 
 Read and write of one word
 --------------------------

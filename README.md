@@ -309,6 +309,11 @@ built yet, or a weakness that is known.
   parasitics on the final netlist of commit e9a834e (1,431 on commit
   1c67292), which was not checked against the unit's input ports, and the
   final SPEF names antenna diodes that the final netlist does not hold.
+- nvp_vrf's write arbiter serves the binary32 port ahead of older ports, so
+  that binary32 groups with a trap enabled reach their check in time for trap
+  entry. A younger binary32 stream of one-group instructions into registers
+  that share a bank can delay an older write into that bank. No test measures
+  the longest such delay, and no assertion bounds it.
 - nvp_vrf is over its cell budget: `make synth UNIT=nvp_vrf` counts 93,777
   cells (13,025 flops) against 70,000, where it had 66,700 before the bank
   registers. The bank registers add 1,112 flops, and the third collector
@@ -629,10 +634,8 @@ built yet, or a weakness that is known.
 - The trap cases find a fault's detection from the clear reports of nvp_lsu,
   nvp_fma and nvp_perm and the dispatch handshake, and take the group count
   and resume element of each instruction from nvp_issue's dispatch record.
-  They count VMVS as uncleared, as the specification's permute section says
-  it is held at the horizon, although its section "Uncleared instructions and
-  the horizon" lists only loads, stores and binary32 instructions with a trap
-  enabled, so the specification contradicts itself there. A detection still
+  They count VMVS as uncleared, as the specification's section "Uncleared
+  instructions and the horizon" says. A detection still
   pending when an interrupt, halt or abort trap is taken is dropped without a
   check, and a clear report for a tag the testbench does not hold is ignored.
 - CI took about 40 minutes on commit 0e37e41 (its stages 2,368 s, alone on eight cores), against the ten minutes it aims at.
