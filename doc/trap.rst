@@ -316,8 +316,10 @@ Limitations
 
 - The entry bound relies on every unit that clears at group grain clearing
   an issued group within a few cycles. The LSU does so through its issue
-  credits (see "Load-store unit and TCM") and nvp_fma at its rounding stage.
-  nvp_perm can hold the clear of a VMVS for more than 20 cycles, which is why
+  credits (see "Load-store unit and TCM") and nvp_fma at its rounding stage,
+  which its groups reach in time only because the register file serves
+  binary32 writes ahead of older ones (see the vrf notes, "Writes"). nvp_perm
+  can hold the clear of a VMVS for more than 20 cycles, which is why
   the search never waits for a VMVS. A new unit that clears later will make
   ``EntryBounded`` fire.
 - Squashed loads already in the bank queues still read the TCM. The data is

@@ -133,12 +133,12 @@ are not set.
 | Unit and size | Cells | Area | Utilization | Setup, slow / fast | Hold, slow / fast | DRC | Unrouted nets | State | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | nvp_count, full size | 4,706 | 60,240 um2 | 50% | +7.263 / +9.785 ns | +0.368 / +0.174 ns | 0 | 0 | commit 15a1fce, the RTL and settings of this tree, finished, passed, beside nvp_perm at four threads, whole run 10 minutes. `syn/pnr_timing.tcl` reports 1,585 drivers without parasitics | `make pnr UNIT=nvp_count` |
-| nvp_trap, full size | 13,886 | 165,874 um2 | 46% | +1.406 / +6.586 ns | +0.419 / +0.163 ns | 0 | 0 | commit e2d110a, the RTL and settings of this tree, finished, passed, alone at eight threads. Detailed routing went from 6,960 violations after its second iteration to 0 after its fifth, and the route stage took 28 minutes. The attempt before on this RTL was stopped in detailed routing | `make pnr UNIT=nvp_trap` |
+| nvp_trap, full size | 14,323 | 173,388 um2 | 46% | +1.586 / +6.607 ns | +0.403 / +0.092 ns | 0 | 0 | commit bd3378f, the RTL and settings of this tree (the trap point fixed at once at a VMVS horizon and the VMVS clears held during an entry), finished, passed, beside nvp_vrf at four threads. +0.77 ns after global routing. Detailed routing went from 11,836 violations after its first iteration to 0, and the route stage took 28 minutes, the whole run 44 minutes. `syn/pnr_timing.tcl` reports 71 drivers without parasitics | `make pnr UNIT=nvp_trap` |
 | nvp_cmdq, full size | 26,484 | 374,574 um2 | 53% | +0.671 / +4.795 ns | +0.436 / +0.093 ns | 0 | 0 | commit de8b9b3, the RTL and settings of this tree (PSEL and PWRITE gate the read select's decode, the APB ports on the top edge, setup repaired to 0.5 ns of margin), finished, passed. +0.52 ns after global routing. Route stage 57 minutes. The two attempts before, with PRDATA gated at the output, missed setup by 0.077 ns (commit 5e58402) and 0.006 ns (commit 15164bc) on the same-cycle APB read | `make pnr UNIT=nvp_cmdq` |
 | nvp_loop, full size | 51,556 | 909,941 um2 | 44% | +1.097 / +5.494 ns | +0.071 / +0.106 ns | 0 | 0 | commit 7223dab, the RTL and settings of this tree (35% core utilization, the flat database and the hold repair after routing), finished, passed, alone at eight threads. After detailed routing the extracted hold slack was -0.216 ns over 44 endpoints, and `syn/route_hold.tcl` repaired it with four hold buffers to +0.102 ns and routed the changed nets again. Route stage with the antenna repairs and the hold repair 46 minutes, whole run 70 minutes. Of the two attempts before on this RTL, the one on the hierarchical database (commit 3dab444) missed hold by 0.381 ns at the loop buffer macros' data pins, and the one at 40% core utilization (commit 15164bc) stopped in its first global route on GRT-0183, a fault of the router (known issues) | `make pnr UNIT=nvp_loop` |
 | nvp_tcm, full size | 61,388 | 5,132,054 um2 | 36% | +1.652 / +6.198 ns | +0.178 / +0.101 ns | 0 | 0 | commit e9a834e, the RTL and settings of this tree (the left and right halves of the bank columns 900 um apart, 35% core utilization, 0.25 placement density, the flat database and the hold repair after routing), finished, passed. Detailed routing went from 72,713 violations after its first iteration to 3,648 after its fourth and 0 after its fifteenth. The extracted hold slack after detailed routing was -0.048 ns, and `syn/route_hold.tcl` repaired it with 22 hold buffers. Route stage 115 minutes, the flow's final report 28 minutes (9.0 GB), whole run 177 minutes. The attempt before on this RTL (commit 37bdf88, on the hierarchical database, alone at eight threads) missed hold by 0.059 ns at the slow corner on `A_DIN` of bank 2's macros | `make pnr UNIT=nvp_tcm` |
 | nvp_issue, two lanes and eight registers | 47,655 | 646,375 um2 | 48% | +0.822 / +5.894 ns | +0.390 / +0.065 ns | 0 | 0 | commit b6521cf, the RTL and settings of this tree (the flat database, 0.45 placement density, setup repaired to 0.3 ns of margin), finished, passed, alone at eight threads until its detailed routing was at its third iteration. +0.35 ns after global routing. Detailed routing went from 42,775 violations after its first iteration to 2,850 after its fourth and 0 after its eighth; route stage 78 minutes, whole run 101 minutes. The attempt before, on the hierarchical database at 0.60 placement density, had +0.07 ns after global routing and was stopped in detailed routing | `make pnr UNIT=nvp_issue` |
-| nvp_vrf, two lanes | 51,462 | 1,105,408 um2 | 50% | +1.627 / +5.203 ns | +0.412 / +0.097 ns | 0 | 0 | commit e9a834e, the RTL and settings of this tree (the bank registers, the flat database, the hold repair after routing), finished, passed. +2.20 ns after global routing. Detailed routing went from 44,086 violations after its first iteration to 2,305 after its fourth and 0 after its eighth. The extracted hold slack after detailed routing was +0.097 ns, so the hold repair there had nothing to do. Route stage 114 minutes, whole run 141 minutes. The attempt before on this RTL (commit 1c67292, on the hierarchical database) missed hold by 0.302 ns at the fast corner on `A_ADDR` of a bank macro | `make pnr UNIT=nvp_vrf` |
+| nvp_vrf, two lanes | 51,462 | 1,105,408 um2 | 50% | +1.627 / +5.203 ns | +0.412 / +0.097 ns | 0 | 0 | commit e9a834e, before the binary32 write priority of this tree's `nvp_vrf_write`, so this row does not stand for this tree (with the bank registers, the flat database, the hold repair after routing), finished, passed. +2.20 ns after global routing. Detailed routing went from 44,086 violations after its first iteration to 2,305 after its fourth and 0 after its eighth. The extracted hold slack after detailed routing was +0.097 ns, so the hold repair there had nothing to do. Route stage 114 minutes, whole run 141 minutes. The attempt before on this RTL (commit 1c67292, on the hierarchical database) missed hold by 0.302 ns at the fast corner on `A_ADDR` of a bank macro | `make pnr UNIT=nvp_vrf` |
 | nvp_mac, two lanes | 47,984 | 606,499 um2 | 48% | +3.641 / +7.005 ns | +0.413 / +0.168 ns | 0 | 0 | commit 7f6b34c, the RTL and settings of this tree, finished, passed, beside nvp_perm at four threads. +3.48 ns after global routing. Detailed routing went from 27,008 violations after its first iteration to 0, the route stage took 73 minutes and the whole run 96 minutes. `syn/pnr_timing.tcl` reports 388 drivers without parasitics | `make pnr UNIT=nvp_mac` |
 | nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, the RTL and settings of this tree, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma` |
 | nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | commit d98ee34, the RTL and settings of this tree, finished, passed on the second attempt, slacks read again on the final netlist linked flat, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic` |
