@@ -14,6 +14,7 @@
 #include "nvp_asm_vector.h"
 #include "nvp_regs.h"
 #include "top_cases.h"
+#include "top_trap_steps.h"
 
 using namespace nvp;
 
@@ -73,6 +74,8 @@ void read_accumulators(std::vector<Command>& c, const std::array<uint32_t, 3>& r
   }
 }
 
+}  // namespace
+
 // Every trap program ends with the readouts. The accumulators are not reset, so the program
 // starts by clearing them.
 Program with_readout(Program program) {
@@ -82,11 +85,7 @@ Program with_readout(Program program) {
   return program;
 }
 
-struct Step {
-  Program program;
-  HostPlan plan;
-  Traffic traffic;
-};
+namespace {
 
 // Commands of with_readout ahead of the program: the accumulators are defined once both commit
 constexpr uint64_t kClearCommits = 2;
@@ -99,6 +98,8 @@ Program accumulator_probe() {
   return p;
 }
 
+}  // namespace
+
 // The probe after a run, once the clearing commands have committed. Before that the design's
 // accumulators still hold their power-up values, which the model does not know.
 bool probe_accumulators(TopBench& bench, uint64_t& probed) {
@@ -107,6 +108,8 @@ bool probe_accumulators(TopBench& bench, uint64_t& probed) {
   bench.append(accumulator_probe());
   return bench.run(kCycleBound);
 }
+
+namespace {
 
 struct ProbeCount {
   uint64_t ends = 0;
@@ -206,6 +209,8 @@ bool run_steps(TopBench& bench, const Options& options, const std::vector<Step>&
   return passed && bench.failures() == 0;
 }
 
+}  // namespace
+
 // One program under an interrupt at every delay of a sweep, each run from reset
 void sweep(std::vector<Step>& steps, const Program& program, const HostPlan& base,
            uint64_t first, uint64_t last, uint64_t step) {
@@ -215,6 +220,8 @@ void sweep(std::vector<Step>& steps, const Program& program, const HostPlan& bas
     steps.push_back(run);
   }
 }
+
+namespace {
 
 HostPlan random_plan(uint32_t seed, uint64_t until) {
   std::mt19937 random(seed);
@@ -968,11 +975,7 @@ Program vmvs_before_reduction() {
   return p;
 }
 
-struct FaultCounts {
-  uint64_t protection = 0;
-  uint64_t binary32 = 0;
-  uint64_t watchpoint = 0;
-};
+}  // namespace
 
 // Every step must take exactly its faults, and a case with interrupts must take some
 bool run_counted_steps(TopBench& bench, const Options& options, const std::vector<Step>& steps,
@@ -991,6 +994,8 @@ bool run_counted_steps(TopBench& bench, const Options& options, const std::vecto
   if (interrupts && taken(kCauseInterrupt) == 0) bench.fail("no interrupt trap taken");
   return passed && bench.failures() == 0;
 }
+
+namespace {
 
 // The program alone with COUNT5 cleared at load and read at the first trap, which shows how
 // many groups the permute unit took before the producer's fault. The case fails when none did,
