@@ -31,7 +31,10 @@ TOP_TESTS := fir biquad \
   fir_axi biquad_axi biquad_eq biquad_eq_axi permute_zip_odd fir_double_buffer biquad_double_buffer \
   axi_core_words_1 axi_core_words_2 axi_core_words_3 axi_core_words_4 axi_core_words_5 \
   axi_core_words_6 axi_reset_bytes loop_limits trap_levels \
-  trap_perm_drain lsu_rates lsu_store_hold apb_map_reset apb_map_state apb_read_phases
+  trap_perm_drain lsu_rates lsu_store_hold apb_map_reset apb_map_state apb_read_phases \
+  trap_entry_load_queue trap_entry_bank_load trap_entry_bank_store trap_entry_store_range \
+  trap_entry_held_load trap_entry_crowded trap_entry_fp_queue trap_entry_fp_read trap_entry_fp_write \
+  trap_entry_fp_stall trap_entry_reductions trap_entry_requests
 
 # The longest cases start first, so that the parallel run ends with short ones
 TOP_LONG := trap_fir_piled trap_fir loop_limits trap_chained_reduction_loops trap_chained_reduction_vmvs \
@@ -50,7 +53,7 @@ MODEL_UNITS_SRC := dv/model/nvp_model_fp.cpp dv/model/nvp_model_rot.cpp dv/model
   dv/programs/programs_spectral.cpp dv/programs/random_vector.cpp
 
 TOP_CPP := dv/top/top_main.cpp dv/top/top_bench.cpp dv/top/top_host.cpp dv/top/top_traps.cpp dv/top/top_reset.cpp \
-  dv/top/top_trap_corners.cpp \
+  dv/top/top_trap_corners.cpp dv/top/top_trap_entry.cpp \
   dv/top/top_axi.cpp dv/top/top_axi_cases.cpp dv/top/top_axi_words.cpp dv/top/top_axi_order.cpp \
   dv/top/top_core_words.cpp \
   dv/top/top_flags.cpp \

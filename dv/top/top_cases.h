@@ -27,6 +27,7 @@ bool run_program(TopBench& bench, const nvp::Program& program, const Traffic& tr
                  const HostPlan& plan = HostPlan{});
 void add_trap_cases(std::map<std::string, Case>& all);
 void add_trap_corner_cases(std::map<std::string, Case>& all);
+void add_trap_entry_cases(std::map<std::string, Case>& all);
 void add_axi_cases(std::map<std::string, Case>& all);
 void add_axi_word_cases(std::map<std::string, Case>& all);
 void add_axi_order_cases(std::map<std::string, Case>& all);

@@ -221,6 +221,7 @@ std::map<std::string, Case> cases() {
 
   add_trap_cases(all);
   add_trap_corner_cases(all);
+  add_trap_entry_cases(all);
   add_axi_cases(all);
   add_axi_word_cases(all);
   add_axi_order_cases(all);
