@@ -891,6 +891,11 @@ resume_vl_lowered       The handler writes MODE with a new VL while trapped: a
                         VL-1 of the new VL and none when e is at or above it,
                         and the RET and the vector instructions after it must
                         run to idle
+trap_entry_*            An interrupt at every cycle around a horizon
+                        instruction whose issued groups wait in nvp_lsu or
+                        nvp_fma, with up to fifteen cleared instructions behind
+                        it, and halts and aborts on the slowest of them, each
+                        entry within 32 cycles (see "Entry behind held groups")
 apb_map_reset           Every word of the 4 KiB APB space after reset and after
                         FREEZE and CLEAR of the counters: ID, STATUS, COUNT0
                         by the cycles since reset, every other offset and
@@ -1017,6 +1022,109 @@ In a run of the case alone (``build/top/Vtb_top +test=trap_perm_drain
 part of the harness, hit ``DrainDropped`` 23 times with no VFMUL ahead of the
 load, 38 times with one and 38 with two, and both a faulting load and a
 faulting store hit it in each group.
+
+Entry behind held groups
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interrupt rule fixes a trap point only once every issued group of the
+horizon instruction H has passed its checks, and every instruction older than
+the trap point must commit before the entry ends. An entry is therefore long
+when H's issued groups wait in a unit, or when H clears just ahead of a window
+of cleared instructions that still have to commit. The ``trap_entry_*`` cases
+build such programs and time every entry against the 32 cycles of the
+specification ("Entry").
+
+Each program holds one H, followed by fifteen cleared instructions (NOPs,
+VMACs of other registers, or VMACs that read H's destination) and then an
+uncleared instruction. A run without requests first finds H's dispatch and its
+first and last group clear in the dispatch and clear reports of ``tb_top``.
+The case then raises ``irq_req_i`` in one run per cycle, from 8 cycles before
+H's dispatch to 8 after it, and from 16 cycles before H's first clear to 24
+after its last. In every entry of these cases the last group clear came at
+most 5 cycles after detection in nvp_lsu and 13 in nvp_fma, so the second
+window starts before the first group of H issues. It ends after the cleared
+instructions behind H have committed. Every run goes through
+``run_counted_steps``, so the trap record, the committed state, the images and
+the accumulators are checked against the model as in the other trap cases. A
+held load or store runs at VL 16, which keeps the sweep short. The older work
+runs at VL 64, because it takes 16 groups to fill the store buffer and the
+bank queues.
+
+========================== ===================================================
+Case                       H and the work ahead of it
+========================== ===================================================
+``trap_entry_load_queue``  A unit-stride load behind two 64-word strided
+                           stores into bank 0, then NOPs
+``trap_entry_bank_load``   A bank-0 strided load behind two 64-word bank-0
+                           loads, then VMACs of H's destination
+``trap_entry_bank_store``  A bank-0 strided store behind two 64-word bank-0
+                           stores, then VMACs
+``trap_entry_store_range`` A load inside the range of an indexed store group
+                           that waits in the store buffer behind a 64-word
+                           bank-0 store, sharing no word with it
+``trap_entry_held_load``   A unit-stride load behind such a held load
+``trap_entry_crowded``     An indexed load with every group in bank 0, behind
+                           two such indexed stores
+``trap_entry_fp_queue``    A VQCVTF with TRAP_INV behind three VL-64 VFMAs
+                           without trap enables
+``trap_entry_fp_read``     A VFMUL with TRAP_OVF whose destination a VCROT
+                           reads some 32 cycles late
+``trap_entry_fp_write``    The same, with a VCROT that writes the destination
+``trap_entry_fp_stall``    A VFMUL with TRAP_OVF behind a VFADD, while three
+                           VCROTs write
+``trap_entry_reductions``  A unit-stride load behind three VREDSUMs, then NOPs
+``trap_entry_requests``    CTRL.HALT, then CTRL.ABORT, at every cycle of the
+                           ``trap_entry_fp_stall`` sweep
+========================== ===================================================
+
+Interrupt and halt entries are timed by the host as described under "Traps".
+A port monitor in the case times them again and lists each one by its
+detection cycle relative to H's dispatch, and ``+entries`` prints the list.
+An abort raises no ``irq_o``, and the host holds it only to the 34 cycles to
+``cmd_ready_o``. The case therefore times an abort to the squash of nvp_top,
+plus the cycles from the squash to ``irq_o`` that the halts of the same program
+took, which was one cycle in every halt and interrupt entry of these cases. An
+abort longer than 32 cycles by that count fails the case, and so does an abort
+without a squash. To see both checks fail, we lowered the limit to 20 cycles
+in a copy of the harness. ``trap_entry_fp_stall`` then failed on its 9
+interrupt entries of 21 to 28 cycles, each named with its step and request
+cycle, and ``trap_entry_requests`` on its 9 aborts of the same lengths.
+
+The table gives the worst entry of each case in a run of each alone, on a
+machine at a load of 5 to 9. Detection counts in cycles from H's dispatch, and
+the last two columns say what the worst entry waited for: the last clear of a
+group and the commits during the entry.
+
+========================== ======= ===== ========= ========== ======= ======
+Case                       Entries Worst Detection Last clear Commits Time
+========================== ======= ===== ========= ========== ======= ======
+``trap_entry_load_queue``  70      21    +68       +5         13      24 s
+``trap_entry_bank_load``   70      22    +112      +5         14      27 s
+``trap_entry_bank_store``  70      21    +68       +5         13      27 s
+``trap_entry_store_range`` 45      15    +7        +5         10      15 s
+``trap_entry_held_load``   59      20    +109      +5         12      20 s
+``trap_entry_crowded``     70      21    +68       +5         13      26 s
+``trap_entry_fp_queue``    65      26    +53       +9         14      23 s
+``trap_entry_fp_read``     72      25    +41       +9         13      25 s
+``trap_entry_fp_write``    72      27    +67       +9         15      26 s
+``trap_entry_fp_stall``    69      28    +48       +13        12      25 s
+``trap_entry_reductions``  76      23    +45       +5         15      26 s
+``trap_entry_requests``    69, 69  28    +48       +13        12      35 s
+========================== ======= ===== ========= ========== ======= ======
+
+No entry exceeded 32 cycles. In every program the longest entries come when H
+issues its last group just before detection. The entry then waits for those
+groups to clear and for H and the instructions behind it to commit, one a
+cycle, up to 16 commits in one entry. While H still has groups to issue, the
+trap point is H itself and the entry takes 4 to 16 cycles. The older stores,
+the range hold and the crowded banks delayed the issue of H's groups, never
+their clears, which came within 5 cycles of detection in nvp_lsu. nvp_fma
+cleared within 9 cycles, and within 13 in ``trap_entry_fp_stall``, whose
+VFADD and VFMUL write while the three VCROTs do. H's groups issued only after
+those of the older rotator and permute work, so that work did not lengthen an
+entry. The worst halt and abort of ``trap_entry_requests`` match the worst
+interrupt of the same program, and the slowest abort was complete 29 cycles
+after its detection.
 
 AXI4 slave
 ----------
