@@ -908,6 +908,14 @@ resume_vl_lowered       The handler writes MODE with a new VL while trapped: a
                         VL-1 of the new VL and none when e is at or above it,
                         and the RET and the vector instructions after it must
                         run to idle
+binary32 write stall    ``trap_binary32_write_stall`` sets MODE.TRAP_OVF by
+                        SETMODE with every vector register zero, then runs
+                        VFADD v10, v2, v6, a VLD of v2 from a3 with a stride of
+                        16 bytes, VFADD v2, v3, v1, a VROTA of v7 by an angle
+                        in S0, VFADD v6, v11, v1, VFADD v2, v11, v4 and 16
+                        NOPs. One interrupt, halt or ABORT per run, at every
+                        cycle from 1 to 100 after the first command transfer
+                        (see "Binary32 write stalls")
 apb_map_reset           Every word of the 4 KiB APB space after reset and after
                         FREEZE and CLEAR of the counters: ID, STATUS, COUNT0
                         by the cycles since reset, every other offset and
@@ -941,6 +949,32 @@ For a binary32 trap the model predicts the point as for a fault, and the host
 resumes without changing anything, so the trapping element writes its default
 result on resume. The run without traps that every run is compared with
 resumes its own binary32 traps in the same way.
+
+Binary32 write stalls
+~~~~~~~~~~~~~~~~~~~~~
+
+A binary32 instruction with a trap enabled clears each group at its rounding
+stage, so when its write head waits for a bank, the groups behind it wait
+unchecked and an entry waits with them. In ``trap_binary32_write_stall`` the
+VROTA is older than the last two VFADDs and writes v7 and v8 every other
+cycle, one bank ahead of the binary32 write head. The register file must serve
+the binary32 port first ("Concurrency" in the interface specification), or
+those writes lose every second cycle to the rotator.
+
+The case first runs the program without a request to find the cycle of its
+last commit. The harness raises no request from that cycle on, so runs planned
+there must take no trap, and every earlier run must take exactly its own
+trap. The host times each entry and fails it above 32 cycles (see "Traps"),
+and the case prints the worst entry of each request kind with its cycle.
+
+On this tree the last commit comes 84 cycles after the first command, and the
+worst entry is 26 cycles for each kind (the interrupt at 56 cycles, the halt
+and the ABORT at 55), over 83 entries of each. On a copy with the write
+arbiter of commit 7f6b34c, which served every port by age, the last commit
+came at 91 cycles, and the interrupt at 56 and the halt and ABORT at 55 each
+took 33 cycles. ``EntryBounded`` in nvp_trap_ctrl stops that run at the first
+of them. With ``+verilator+error+limit+1000`` it runs on, and the harness
+fails the same three entries itself.
 
 Chained reductions
 ~~~~~~~~~~~~~~~~~~

@@ -27,7 +27,7 @@ TOP_TESTS := fir biquad \
   trap_chained_reduction_binary32 trap_chained_reduction_loops trap_chained_reduction_vmvs \
   trap_vmvs_interrupt trap_vmvs_after_reduction trap_vmvs_after_reduction_loop \
   trap_abort trap_abort_queues trap_reset \
-  trap_fill_inner_end abort_open_body resume_vl_lowered \
+  trap_fill_inner_end abort_open_body resume_vl_lowered trap_binary32_write_stall \
   axi_random_1 axi_random_2 axi_random_3 axi_rates axi_attributes axi_errors axi_reset axi_incr_carry \
   fir_axi biquad_axi biquad_eq biquad_eq_axi permute_zip_odd fir_double_buffer biquad_double_buffer \
   axi_core_words_1 axi_core_words_2 axi_core_words_3 axi_core_words_4 axi_core_words_5 \
