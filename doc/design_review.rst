@@ -170,7 +170,7 @@ results".
      - Medium
      - MODE.TRAP_OVF set, VFADD v10, v2, v6, VLD v2 with a stride of 16 bytes, VFADD v2, v3, v1, VROTA v7, v9, v3, VFADD v6, v11, v1, VFADD v2, v11, v4 and 16 NOPs, with an interrupt 63 cycles after the first command. The older rotator took the bank of the binary32 write head every other cycle, the binary32 groups behind it waited unchecked, and entry took 33 cycles
      - The write arbiter serves the binary32 port first and the others by age. The specification says so under "Concurrency"
-     - ``unit-vrf`` (binary32 writes every cycle beside older rotator writes one bank ahead, all 64 granted, and the assertion ``FmaNeverWaits``); the random trap cases with binary32 traps enabled
+     - ``unit-vrf`` (binary32 writes every cycle beside older rotator writes one bank ahead, all 64 granted, and the assertion ``FmaNeverWaits``); ``trap_binary32_write_stall`` (the program above with one interrupt, halt or ABORT at every cycle from 1 to 100 after the first command, 33-cycle entries before the fix); ``trap_entry_fp_*`` (binary32 horizons held behind other binary32 and rotator work)
    * - 6-3
      - Low
      - A younger stream of VL-8 binary32 instructions into registers that share one bank delays an older MAC write-back into that bank, and nothing stated how long
