@@ -93,8 +93,8 @@ slang, Yosys with read_slang, eqy, SymbiYosys) are taken from the machine. `make
 the coverage files that `make test` leaves, so it runs after it. `make synth`,
 `make pnr` and the gate-level targets need the OpenROAD flow in `$FLOW_HOME`
 and the PDK in `$PDK_ROOT`, and the gate-level targets the netlist that `make
-synth` writes. The whole-design `make synth` took about 58 minutes on commit
-acb482b, beside a CI run. A unit alone takes seconds to minutes.
+synth` writes. The whole-design `make synth` took 33 minutes on commit
+e9282ee, beside a layout. A unit alone takes seconds to minutes.
 
 `make pnr` lays out every unit from one config (`syn/config.mk`) and one SDC
 (`syn/nvp.sdc`), one after another at `JOBS` threads, and then runs the
@@ -213,8 +213,8 @@ nvp_trap's registered outputs and the checks added since. Their cases passed
 in the runs on commits 15164bc and 0e37e41, and each fails when its target is missed, but
 their figures were not read again. The `make formal-induction` row ran
 outside CI on the RTL and harness of commit 1c67292, before nvp_trap's
-registered outputs. The `make synth` rows ran on commit acb482b and the
-`make gate-reset` row on commit 15164bc. Rows from an earlier tree say so.
+registered outputs. The `make synth` and `make gate-reset` rows ran on
+commit e9282ee, whose RTL is this tree's. Rows from an earlier tree say so.
 
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
@@ -253,11 +253,11 @@ registered outputs. The `make synth` rows ran on commit acb482b and the
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Bounded formal checks of the harness (issue, register file and trap at two lanes, four registers, two groups and a window of two slots) | tag order proved for every depth by abc pdr; read order and writes at depth 11, squash and abort at 12, element and group order at 16, the invariants that tie units and collectors to the records at 10; covers reached at a depth of 12: a full window, a squash and a bank shared by two units at step 4, a dispatch after a resume at step 7, a chain at step 9, a tag wrap at step 10; the same properties and `RequestWritten` in 200,000 random cycles in Verilator at the window of two slots (30,903 dispatches, 2,414 squashes) and, simulated but not proved, at the shipped window of 16 (60,594 dispatches, 2,265 squashes, 2,135 resumes and 105 restarts after an abort, every cover hit) | every task proved to its depth, every cover reached | `make formal`, and `make formal-sim` for the window of 16 |
 | Induction of the read and write properties at two lanes, four registers, two groups and a window of four, one task per property | 145 of 145 tasks proved for every depth (48 with traps tied off, 49 with interrupts, HALT, unit faults, squashes and resumes free, 48 with ABORT as well), among them `ReadAfterWrite`, `WriteInOrder`, `RequestWritten`, `WriteOnce`, `WriteOwnGroup` and `WriteBehindHorizon` and the auxiliary invariants they rest on, with `InvariantBankWrite` for writes held in the register file's bank registers; 642 s at four tasks at a time | the first two invariants of the requirements proved with two lanes and four registers | `make formal-induction FORMAL_JOBS=4` |
-| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on commit acb482b | 950,105 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,501 (250,000), nvp_mac 150,894 (160,000), nvp_fma 139,425 (150,000), nvp_lsu 109,075 (120,000), nvp_perm 69,918 (90,000), nvp_vrf 93,708 and 32 macros (70,000, over, see the known issues), nvp_issue 51,748 (70,000), nvp_tcm 50,169 and 32 macros, nvp_loop 34,996 and 3 macros, nvp_cmdq 17,786, nvp_trap 12,103 and nvp_count 3,723 (118,777 together, 120,000), 59 in the top level and reset synchronizer | every unit within its budget | `make synth` |
-| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on commit acb482b | +4.086 ns, from `u_pre/elem_o[12]` to `g_iter[0].u_iter/x_o[36]` in a rotator of nvp_cordic, after gain buffering and with no wires | 0 ns or more | `make synth` |
-| Paths between units, for each of the 88 ordered pairs that a path connects, before placement at the slow corner, on commit acb482b: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | every pair passes, the tightest nvp_cmdq to nvp_issue (+0.028 ns, four hops), then nvp_vrf to nvp_issue (+0.577 ns, four hops), nvp_issue to nvp_trap (+1.471 ns, four hops) and nvp_issue to nvp_cmdq (+1.531 ns, four hops). The paths from nvp_trap's horizon start at its flops (`u_commit/horizon_o`) | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` |
+| Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on commit e9282ee | 955,020 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,501 (250,000), nvp_mac 150,880 (160,000), nvp_fma 139,633 (150,000), nvp_lsu 109,726 (120,000), nvp_perm 75,207 (90,000), nvp_vrf 93,725 and 32 macros (70,000, over, see the known issues), nvp_issue 51,715 (70,000), nvp_tcm 48,014 and 32 macros, nvp_loop 35,680 and 3 macros, nvp_cmdq 17,781, nvp_trap 12,376 and nvp_count 3,723 (117,574 together, 120,000), 59 in the top level and reset synchronizer | every unit within its budget | `make synth` |
+| Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on commit e9282ee | +4.086 ns, from `u_pre/elem_o[12]` to `g_iter[0].u_iter/x_o[36]` in a rotator of nvp_cordic, after gain buffering and with no wires | 0 ns or more | `make synth` |
+| Paths between units, for each of the 84 ordered pairs that a path connects, before placement at the slow corner, on commit e9282ee: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | every pair passes, the tightest nvp_cmdq to nvp_issue (+0.082 ns, four hops), then nvp_vrf to nvp_issue (+0.876 ns, four hops), nvp_issue to nvp_trap (+1.403 ns, four hops) and nvp_issue to nvp_cmdq (+1.530 ns, four hops). The paths from nvp_trap's horizon start at its flops (`u_commit/horizon_o`) | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` |
 | Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (835 of 841) and 99.2% of branches (1,151 of 1,160); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/100%, nvp_vrf 100/100%, packages 100/92.9%; all 112 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
-| Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on commit 15164bc) | every control output low during reset and known after it, 38 cycles; the netlist compiles in 75 s at 9.3 GB and runs in 68 s at 3.3 GB | every control output known | `make gate-reset` |
+| Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on commit e9282ee) | every control output low during reset and known after it, 38 cycles; the netlist compiles in 83 s at 9.4 GB and runs in 71 s at 3.3 GB | every control output known | `make gate-reset` |
 | FIR program on the netlist of `make synth` on the tree before the four-slot rotator and the nvp_tcm slot plan change, ports only, one sample of the 64-sample block | passed, 10,951 cycles in 84 minutes beside other jobs; cycle counts and MAC use (2,064 of 2,241 by COUNT1 / COUNT0) equal to the RTL run, which the target checks; every TCM word written (128) equal to the model | bit-exact | `make gate-fir GATE_FIR_SAMPLES=1` |
 | nvp_count's netlist in lockstep with its RTL in Verilator (PDK cell models with their delayed nets tied to the pins, zero delay; earlier tree, recorded at commit b9d427a, before the last change to `dv/gate/gate.mk`, and nvp_count's RTL has not changed since) | 20,000 random cycles equal at every output; two netlist faults planted on copies as deliberate test bugs were caught | equal every cycle | `make gate-count-verilator` |
 
@@ -314,8 +314,8 @@ built yet, or a weakness that is known.
   entry. A younger binary32 stream of one-group instructions into registers
   that share a bank can delay an older write into that bank. No test measures
   the longest such delay, and no assertion bounds it.
-- nvp_vrf is over its cell budget: `make synth UNIT=nvp_vrf` counts 93,777
-  cells (13,025 flops) against 70,000, where it had 66,700 before the bank
+- nvp_vrf is over its cell budget: `make synth UNIT=nvp_vrf` counts 93,633
+  cells (13,025 flops) on commit e9282ee against 70,000, where it had 66,700 before the bank
   registers. The bank registers add 1,112 flops, and the third collector
   entry, which keeps one operand group per cycle now that read data lands a
   cycle later, adds about 26,000 cells over the five collectors (MAC 18,413,
