@@ -449,7 +449,6 @@ module tb_vrf;
   endfunction
 
   function automatic void new_write(int p);
-    nvp_wrreq_t w;
     nvp_tag_t tag;
     int vreg;
     int group;
@@ -470,28 +469,19 @@ module tb_vrf;
       end
     end
     if (!found) return;
-    w.valid = 1'b1;
-    w.tag = tag;
-    w.vreg = NVP_VREG_W'(vreg);
-    w.group = NVP_GROUP_W'(group);
-    w.mask = (mode == ModePreload || chance(50)) ? '1 : NVP_LANES'(rnd());
-    wr_req[p] = w;
-    for (int l = 0; l < Lanes; l++) begin
-      wr_data[p][l] = rnd();
-    end
-    wr_wait[p] = 0;
-    reserved[vreg][group] = 1'b1;
+    place_write(p, tag, vreg, group, (mode == ModePreload || chance(50)) ? '1 : NVP_LANES'(rnd()));
   endfunction
 
-  // One write of a directed stream, with its tag and word given
-  function automatic void place_write(int p, nvp_tag_t tag, int vreg, int group);
+  // One write request with random data, its tag, word and lanes given
+  function automatic void place_write(int p, nvp_tag_t tag, int vreg, int group,
+                                      logic [NVP_LANES-1:0] mask = '1);
     nvp_wrreq_t w;
     w = '0;
     w.valid = 1'b1;
     w.tag = tag;
     w.vreg = NVP_VREG_W'(vreg);
     w.group = NVP_GROUP_W'(group);
-    w.mask = '1;
+    w.mask = mask;
     wr_req[p] = w;
     for (int l = 0; l < Lanes; l++) begin
       wr_data[p][l] = rnd();
