@@ -138,7 +138,7 @@ are not set.
 | nvp_loop, full size | 51,556 | 909,941 um2 | 44% | +1.097 / +5.494 ns | +0.071 / +0.106 ns | 0 | 0 | commit 7223dab, the RTL and settings of this tree (35% core utilization, the flat database and the hold repair after routing), finished, passed, alone at eight threads. After detailed routing the extracted hold slack was -0.216 ns over 44 endpoints, and `syn/route_hold.tcl` repaired it with four hold buffers to +0.102 ns and routed the changed nets again. Route stage with the antenna repairs and the hold repair 46 minutes, whole run 70 minutes. Of the two attempts before on this RTL, the one on the hierarchical database (commit 3dab444) missed hold by 0.381 ns at the loop buffer macros' data pins, and the one at 40% core utilization (commit 15164bc) stopped in its first global route on GRT-0183, a fault of the router (known issues) | `make pnr UNIT=nvp_loop` |
 | nvp_tcm, full size | 61,388 | 5,132,054 um2 | 36% | +1.652 / +6.198 ns | +0.178 / +0.101 ns | 0 | 0 | commit e9a834e, the RTL and settings of this tree (the left and right halves of the bank columns 900 um apart, 35% core utilization, 0.25 placement density, the flat database and the hold repair after routing), finished, passed. Detailed routing went from 72,713 violations after its first iteration to 3,648 after its fourth and 0 after its fifteenth. The extracted hold slack after detailed routing was -0.048 ns, and `syn/route_hold.tcl` repaired it with 22 hold buffers. Route stage 115 minutes, the flow's final report 28 minutes (9.0 GB), whole run 177 minutes. The attempt before on this RTL (commit 37bdf88, on the hierarchical database, alone at eight threads) missed hold by 0.059 ns at the slow corner on `A_DIN` of bank 2's macros | `make pnr UNIT=nvp_tcm` |
 | nvp_issue, two lanes and eight registers | 47,655 | 646,375 um2 | 48% | +0.822 / +5.894 ns | +0.390 / +0.065 ns | 0 | 0 | commit b6521cf, the RTL and settings of this tree (the flat database, 0.45 placement density, setup repaired to 0.3 ns of margin), finished, passed, alone at eight threads until its detailed routing was at its third iteration. +0.35 ns after global routing. Detailed routing went from 42,775 violations after its first iteration to 2,850 after its fourth and 0 after its eighth; route stage 78 minutes, whole run 101 minutes. The attempt before, on the hierarchical database at 0.60 placement density, had +0.07 ns after global routing and was stopped in detailed routing | `make pnr UNIT=nvp_issue` |
-| nvp_vrf, two lanes | 51,462 | 1,105,408 um2 | 50% | +1.627 / +5.203 ns | +0.412 / +0.097 ns | 0 | 0 | commit e9a834e, before the binary32 write priority of this tree's `nvp_vrf_write`, so this row does not stand for this tree (with the bank registers, the flat database, the hold repair after routing), finished, passed. +2.20 ns after global routing. Detailed routing went from 44,086 violations after its first iteration to 2,305 after its fourth and 0 after its eighth. The extracted hold slack after detailed routing was +0.097 ns, so the hold repair there had nothing to do. Route stage 114 minutes, whole run 141 minutes. The attempt before on this RTL (commit 1c67292, on the hierarchical database) missed hold by 0.302 ns at the fast corner on `A_ADDR` of a bank macro | `make pnr UNIT=nvp_vrf` |
+| nvp_vrf, two lanes | 51,537 | 1,107,396 um2 | 50% | +0.760 / +4.819 ns | +0.420 / +0.135 ns | 0 | 0 | commit 66867f3, the RTL and settings of this tree (the binary32 write priority, the bank registers, the flat database, the hold repair after routing), finished, passed, beside nvp_trap at four threads and then alone at four. +1.58 ns after global routing. Detailed routing went from 43,648 violations after its first iteration to 0 after its sixth, with two rounds of antenna repair after it. The extracted hold slack after detailed routing was +0.135 ns, so the hold repair there had nothing to do. Route stage 110 minutes, whole run 135 minutes. The layout before, on commit e9a834e with writes strictly by age, passed with +1.627 ns of slow setup slack | `make pnr UNIT=nvp_vrf` |
 | nvp_mac, two lanes | 47,984 | 606,499 um2 | 48% | +3.641 / +7.005 ns | +0.413 / +0.168 ns | 0 | 0 | commit 7f6b34c, the RTL and settings of this tree, finished, passed, beside nvp_perm at four threads. +3.48 ns after global routing. Detailed routing went from 27,008 violations after its first iteration to 0, the route stage took 73 minutes and the whole run 96 minutes. `syn/pnr_timing.tcl` reports 388 drivers without parasitics | `make pnr UNIT=nvp_mac` |
 | nvp_fma, two lanes | 40,939 | 476,902 um2 | 45% | +5.282 / +8.999 ns | +0.381 / +0.163 ns | 0 | 0 | commit cb94bf2, the RTL and settings of this tree, finished, passed (detailed routing 51 minutes) | `make pnr UNIT=nvp_fma` |
 | nvp_cordic, two lanes | 64,339 | 778,027 um2 | 45% | +1.940 / +6.513 ns | +0.384 / +0.127 ns | 0 | 0 | commit d98ee34, the RTL and settings of this tree, finished, passed on the second attempt, slacks read again on the final netlist linked flat, with the setup repair changed for this unit in `syn/config.mk` (the first, with the flow's own repair, had -0.34 ns after global routing and was stopped in detailed routing) | `make pnr UNIT=nvp_cordic` |
@@ -258,7 +258,7 @@ commit e9282ee, whose RTL is this tree's. Rows from an earlier tree say so.
 | Paths between units, for each of the 84 ordered pairs that a path connects, before placement at the slow corner, on commit e9282ee: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | every pair passes, the tightest nvp_cmdq to nvp_issue (+0.082 ns, four hops), then nvp_vrf to nvp_issue (+0.876 ns, four hops), nvp_issue to nvp_trap (+1.403 ns, four hops) and nvp_issue to nvp_cmdq (+1.530 ns, four hops). The paths from nvp_trap's horizon start at its flops (`u_commit/horizon_o`) | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` |
 | Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (835 of 841) and 99.2% of branches (1,151 of 1,160); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/100%, nvp_vrf 100/100%, packages 100/92.9%; all 112 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
 | Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on commit e9282ee) | every control output low during reset and known after it, 38 cycles; the netlist compiles in 83 s at 9.4 GB and runs in 71 s at 3.3 GB | every control output known | `make gate-reset` |
-| FIR program on the netlist of `make synth` on the tree before the four-slot rotator and the nvp_tcm slot plan change, ports only, one sample of the 64-sample block | passed, 10,951 cycles in 84 minutes beside other jobs; cycle counts and MAC use (2,064 of 2,241 by COUNT1 / COUNT0) equal to the RTL run, which the target checks; every TCM word written (128) equal to the model | bit-exact | `make gate-fir GATE_FIR_SAMPLES=1` |
+| FIR program on the netlist of `make synth` on commit e9282ee, ports only, one sample of the 64-sample block | passed, 10,959 cycles in 73 minutes beside a layout and a CI run; cycle counts and MAC use (2,064 of 2,250 by COUNT1 / COUNT0) equal to the RTL run, which the target checks; every TCM word written (128) equal to the model | bit-exact | `make gate-fir GATE_FIR_SAMPLES=1` |
 | nvp_count's netlist in lockstep with its RTL in Verilator (PDK cell models with their delayed nets tied to the pins, zero delay; earlier tree, recorded at commit b9d427a, before the last change to `dv/gate/gate.mk`, and nvp_count's RTL has not changed since) | 20,000 random cycles equal at every output; two netlist faults planted on copies as deliberate test bugs were caught | equal every cycle | `make gate-count-verilator` |
 
 ## Known issues
@@ -267,18 +267,18 @@ Each line is a test that fails, a target that is missed, a feature that is not
 built yet, or a weakness that is known.
 
 - Layout: `make pnr` as a whole has not run on one tree. Each unit's row in
-  the layout table ran on its own commit, and the rows of nvp_cordic,
-  nvp_fma, nvp_lsu and nvp_loop are from earlier commits with the RTL and
-  settings of this tree. `make gate-reset` ran last on the netlist of commit
-  15164bc and `make gate-fir` on an earlier tree (rows under "Measured
-  results"), and neither has run on this tree's netlist. The whole runs
-  recorded in the table took from 10 minutes (nvp_count) to 177 minutes
-  (nvp_tcm), so all twelve one after another take roughly 15 to 20 hours on
-  eight cores. Detailed routing is the long stage: at four threads, two layouts at
-  a time, it took 51 minutes for nvp_fma, 52 for nvp_cordic, 57 for
-  nvp_cmdq, 114 for nvp_vrf and 115 for nvp_tcm with their antenna and hold
-  repairs, and at eight threads, alone, 85 minutes for nvp_lsu, 46 for
-  nvp_loop and 28 for nvp_trap.
+  the layout table ran with `make pnr UNIT=<unit>` on its own commit, and every
+  row has the RTL and settings of this tree. `make gate-reset` and `make
+  gate-fir GATE_FIR_SAMPLES=1`, the two netlist steps of `make pnr`, passed on
+  the netlist of `make synth` on commit e9282ee (rows under "Measured
+  results"). The whole runs recorded in the table took from 10 minutes
+  (nvp_count) to 177 minutes (nvp_tcm), so all twelve one after another take
+  roughly 15 to 20 hours on eight cores. Detailed routing is the long stage: at
+  four threads it took 28 minutes for nvp_trap, 51 for nvp_perm and nvp_fma,
+  52 for nvp_cordic, 57 for nvp_cmdq, 73 for nvp_mac, 110 for nvp_vrf and 115
+  for nvp_tcm with their antenna and hold repairs, and at eight threads,
+  alone, 85 minutes for nvp_lsu and 46 for nvp_loop. nvp_issue took 78
+  minutes, at eight threads until its third iteration and then at four.
 - Layout of nvp_perm at full size: an eight-lane layout (`make pnr
   UNIT=nvp_perm NVP_PARAMS=`, 66,440 cells at 42% utilization) on commit
   e2d110a finished with 0 DRC errors and every net routed but missed setup
@@ -305,9 +305,9 @@ built yet, or a weakness that is known.
   their wires, and on the hold repair after routing. The flow's final report
   there lists one net over the maximum slew and nine over the maximum
   capacitance.
-- Layout of nvp_vrf: `syn/pnr_timing.tcl` reports 1,432 drivers without
-  parasitics on the final netlist of commit e9a834e (1,431 on commit
-  1c67292), which was not checked against the unit's input ports, and the
+- Layout of nvp_vrf: `syn/pnr_timing.tcl` reports 1,437 drivers without
+  parasitics on the final netlist of commit 66867f3 (1,432 on commit
+  e9a834e), which was not checked against the unit's input ports, and the
   final SPEF names antenna diodes that the final netlist does not hold.
 - nvp_vrf's write arbiter serves the binary32 port ahead of older ports, so
   that binary32 groups with a trap enabled reach their check in time for trap
