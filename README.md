@@ -85,10 +85,10 @@ make gate-count-verilator # nvp_count's netlist in lockstep with its RTL in Veri
 
 `bash .ci/run` installs what these use (numpy, scipy and softfloatpy into
 `build/venv`) and runs lint, elab, mutants, formal, test and coverage, printing
-the time of each. Alone on eight cores, the run on a clean clone of commit
-0e37e41 took about 40 minutes: lint 56 s, elab 65 s, mutants 547 s, formal
-232 s (eight tasks and the harness run at two and at 16 window slots), test
-1,466 s and coverage 2 s. The EDA tools (Verilator 5.052,
+the time of each. On eight cores, the first eight minutes beside a gate-level
+simulation, the run on a clean clone of commit 470ccfe took 51 minutes: lint
+76 s, elab 95 s, mutants 743 s, formal 256 s (eight tasks and the harness run
+at two and at 16 window slots), test 1,905 s and coverage 3 s. The EDA tools (Verilator 5.052,
 slang, Yosys with read_slang, eqy, SymbiYosys) are taken from the machine. `make coverage` reads
 the coverage files that `make test` leaves, so it runs after it. `make synth`,
 `make pnr` and the gate-level targets need the OpenROAD flow in `$FLOW_HOME`
@@ -193,28 +193,22 @@ are not set.
 
 ## Measured results
 
-The test totals, the MAC utilization, trap point and trap entry rows and the
-rows of `make mutants`, `make formal` and `make coverage` are read from the
-logs of one CI run, `bash .ci/run` on a clean clone of commit 15164bc, and
-the test totals, mutants and coverage rows again from the run on commit
-0e37e41. None of these rows was read again on this tree. Since commit 0e37e41
-the RTL of `nvp_cmdq_regs` (the read select's decode) and of `nvp_perm` (its
-paths at eight lanes) has changed, the top-level case `apb_read_phases` was
-added, and mutants M15, M16, M23 and M31 moved to the lines that now do their
-jobs. Between commits 15164bc and 0e37e41 the RTL changed in the read select of
-`nvp_cmdq_regs`, which a one-off Yosys equivalence check proved equal to the
-one before, and in comments, and two top-level cases were added, so the
-figures of the other rows were not read again from the second run, whose
-cases all passed. The accuracy rows of the FIR, biquad,
-equalizer and FFT were read from the run on commit 15164bc. The other
-rows of `make test` keep their figures from the CI run on commit 766383b,
-before the bank registers of nvp_vrf and nvp_tcm, nvp_perm's drain changes,
-nvp_trap's registered outputs and the checks added since. Their cases passed
-in the runs on commits 15164bc and 0e37e41, and each fails when its target is missed, but
-their figures were not read again. The `make formal-induction` row ran
-outside CI on the RTL and harness of commit 1c67292, before nvp_trap's
-registered outputs. The `make synth` and `make gate-reset` rows ran on
-commit e9282ee, whose RTL is this tree's. Rows from an earlier tree say so.
+The test totals, the trap point, accumulator and trap entry rows and the
+rows of `make mutants` and `make coverage` are read from the logs of one CI run, `bash
+.ci/run` on a clean clone of commit 470ccfe, which has this tree's RTL and
+testbench (later commits changed the README only). Every check of that run
+passed, the cases of the other rows included, but their figures were not
+read again from it. The MAC utilization rows and the `make formal` row come
+from the CI run on commit 15164bc, and so do the accuracy rows of the FIR,
+biquad, equalizer and FFT. The other rows of `make test` keep their figures
+from the CI run on commit 766383b, before the bank registers of nvp_vrf and
+nvp_tcm, nvp_perm's drain changes, nvp_trap's registered outputs and the
+changes since, among them the trap point at a VMVS horizon and the binary32
+write priority of nvp_vrf. Each of those cases fails when its target is
+missed. The `make formal-induction` row ran outside CI on the RTL and harness
+of commit 1c67292, before nvp_trap's
+registered outputs. The `make synth`, `make gate-reset` and `make gate-fir`
+rows ran on commit e9282ee, whose RTL is this tree's. Rows from an earlier tree say so.
 
 | Result | Figure | Target | Measured by |
 | --- | --- | --- | --- |
@@ -233,9 +227,9 @@ commit e9282ee, whose RTL is this tree's. Rows from an earlier tree say so.
 | Every circular rotator result, worst error | 3.6 units of 2^-31 | 2^-24 of full scale (128 units) | `make test` (unit-cordic) |
 | Exhaustive angle sweep at 12 bits (VCROT, VROTA, VROTK every index) | 3.47 units of 2^-11, 0.50 of its bound | within the bound | `make test` (unit-cordic_small) |
 | Hyperbolic and linear functions, VLN and VEXP, worst error as a fraction of the specification's bound for each | VHROT 0.44, VHVEC 0.48, VLROT 0.95, VLVEC 0.51, VLN 0.85, VEXP 0.42 | at most 1 | `make test` (unit-cordic) |
-| Trap points, each resumed to the image of the uninterrupted run | 4,947 over 39 top-level cases (protection, binary32, watchpoint, interrupt, halt, abort) | at least 300 | `make test` (trap_*, fp_trap_* and trap_levels cases) |
-| Accumulators compared in all 80 bits against the model, by three readouts at n = 0, 31 and 48 at the end of each run and after an abort at the trap point | 4,580 trap points and 1,113 run ends, and after every ABORT of trap_abort and trap_abort_queues | every trap point (missed in trap_fir and trap_fir_piled, see the known issues) | `make test` (trap cases) |
-| Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case; a fault is detected in the cycle the testbench finds it the first fault of the oldest uncleared instruction, from the check reports at the unit boundaries and its own record of dispatches | interrupt and halt 19 cycles (1,829 timed), protection 7 (1,419), binary32 5 (609), watchpoint 5 (1,029), with the squash a cycle after its condition | at most 32 | `make test` (trap_* and fp_trap_* cases and trap_levels; an assertion in nvp_trap_ctrl also bounds it) |
+| Trap points, each resumed to the image of the uninterrupted run | 6,214 over 55 top-level cases (protection 1,421, binary32 609, watchpoint 1,028, interrupt 2,605, halt 333, abort 218) | at least 300 | `make test` (trap_*, fp_trap_* and trap_levels cases) |
+| Accumulators compared in all 80 bits against the model, by three readouts at n = 0, 31 and 48 at the end of each run and after an abort at the trap point | 5,598 trap points and 2,060 run ends, and after every ABORT of trap_abort and trap_abort_queues | every trap point (missed in trap_fir and trap_fir_piled, see the known issues) | `make test` (trap cases) |
+| Trap entry latency, detection to STATUS.TRAPPED or HALTED, worst case; a fault is detected in the cycle the testbench finds it the first fault of the oldest uncleared instruction, from the check reports at the unit boundaries and its own record of dispatches | interrupt and halt 26 cycles (2,938 timed), abort 26 (218 timed from the ABORT write to the new trap record), protection 7 (1,421), binary32 5 (609), watchpoint 4 (1,028), with the squash a cycle after its condition | at most 32 | `make test` (trap_* and fp_trap_* cases and trap_levels; an assertion in nvp_trap_ctrl also bounds it) |
 | AXI4 burst alone, INCR of 256 beats of 8 bytes, read and write | 256 beats in 256 cycles each | one beat per cycle | `make test` (unit-tcm) |
 | AXI4 random traffic at the top level, every R beat and B against a byte memory model | 3,600 write and 3,648 read bursts (121,282 W and 137,585 R beats), no mismatch | no mismatch | `make test` (top-level cases axi_random_1 to _3) |
 | AXI4 refused bursts (FIXED over 16 beats included) and exclusive accesses | 9,733 refused beats and 5,131 SLVERR responses, no write reaching the TCM from a refused beat, exclusive accesses answered OKAY | as the specification states | `make test` (top-level case axi_errors) |
@@ -249,14 +243,14 @@ commit e9282ee, whose RTL is this tree's. Rows from an earlier tree say so.
 | AXI4 and core writes on words written by several of each, with AXI reads and core loads beside them | 11,338 AXI-read words (6,200 beside a store not yet seen to land, 2,522 bounded by an earlier read, 272 old and 257 new values beside an AXI write in flight), 1,536 loaded elements, 294 words with at least two core stores and two AXI beats (108 ending with AXI bytes over the last store), each within the outcomes the specification allows | no other outcome | `make test` (axi_core_words_4 to _6) |
 | AXI4 writes abandoned by reset | 12 resets with a write burst past its first beat; every byte outside the abandoned beats intact over AXI and in the RAM arrays; of 9,436 bytes under abandoned beats, 4,483 strobed bytes kept their old value, 2,621 held a taken beat's value, none another value, and the 2,332 strobe-low bytes were unchanged | as the specification states | `make test` (axi_reset_bytes) |
 | binary32 elements against SoftFloat (softfloatpy) | 1,157,762 elements, no mismatch | bit-exact | `make test` (unit-fma) |
-| Unit, top-level, model and accuracy tests | 157 passed, 0 failed, no known failures | all pass | `make test` |
+| Unit, top-level, model and accuracy tests | 173 passed, 0 failed, no known failures | all pass | `make test` |
 | Mutants (30 rows over all units; M13 left when its line left nvp_mac_lane, M31 drawn in its place) | 28 killed, M05 and M24 proved equivalent by eqy, none waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Bounded formal checks of the harness (issue, register file and trap at two lanes, four registers, two groups and a window of two slots) | tag order proved for every depth by abc pdr; read order and writes at depth 11, squash and abort at 12, element and group order at 16, the invariants that tie units and collectors to the records at 10; covers reached at a depth of 12: a full window, a squash and a bank shared by two units at step 4, a dispatch after a resume at step 7, a chain at step 9, a tag wrap at step 10; the same properties and `RequestWritten` in 200,000 random cycles in Verilator at the window of two slots (30,903 dispatches, 2,414 squashes) and, simulated but not proved, at the shipped window of 16 (60,594 dispatches, 2,265 squashes, 2,135 resumes and 105 restarts after an abort, every cover hit) | every task proved to its depth, every cover reached | `make formal`, and `make formal-sim` for the window of 16 |
 | Induction of the read and write properties at two lanes, four registers, two groups and a window of four, one task per property | 145 of 145 tasks proved for every depth (48 with traps tied off, 49 with interrupts, HALT, unit faults, squashes and resumes free, 48 with ABORT as well), among them `ReadAfterWrite`, `WriteInOrder`, `RequestWritten`, `WriteOnce`, `WriteOwnGroup` and `WriteBehindHorizon` and the auxiliary invariants they rest on, with `InvariantBankWrite` for writes held in the register file's bank registers; 642 s at four tasks at a time | the first two invariants of the requirements proved with two lanes and four registers | `make formal-induction FORMAL_JOBS=4` |
 | Cells after synthesis of the whole design for IHP SG13G2 (OpenROAD flow, ABC area mapping), standard cells per unit against its cell budget (in brackets), SRAM macros apart, on commit e9282ee | 955,020 standard cells (1,050,000) and 67 SRAM macros: nvp_cordic 216,501 (250,000), nvp_mac 150,880 (160,000), nvp_fma 139,633 (150,000), nvp_lsu 109,726 (120,000), nvp_perm 75,207 (90,000), nvp_vrf 93,725 and 32 macros (70,000, over, see the known issues), nvp_issue 51,715 (70,000), nvp_tcm 48,014 and 32 macros, nvp_loop 35,680 and 3 macros, nvp_cmdq 17,781, nvp_trap 12,376 and nvp_count 3,723 (117,574 together, 120,000), 59 in the top level and reset synchronizer | every unit within its budget | `make synth` |
 | Worst setup slack at the slow corner (1.08 V, 125 C) at 64 MHz, before placement, on commit e9282ee | +4.086 ns, from `u_pre/elem_o[12]` to `g_iter[0].u_iter/x_o[36]` in a rotator of nvp_cordic, after gain buffering and with no wires | 0 ns or more | `make synth` |
 | Paths between units, for each of the 84 ordered pairs that a path connects, before placement at the slow corner, on commit e9282ee: the least margin, which is the slack less 2.0 ns for every hop from one unit into another | every pair passes, the tightest nvp_cmdq to nvp_issue (+0.082 ns, four hops), then nvp_vrf to nvp_issue (+0.876 ns, four hops), nvp_issue to nvp_trap (+1.403 ns, four hops) and nvp_issue to nvp_cmdq (+1.530 ns, four hops). The paths from nvp_trap's horizon start at its flops (`u_commit/horizon_o`) | margin 0 ns or more, with the wire allowance of 2.0 ns a hop (`doc/architecture.rst`, "Timing between units") | `make synth` |
-| Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (835 of 841) and 99.2% of branches (1,151 of 1,160); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/100%, nvp_vrf 100/100%, packages 100/92.9%; all 112 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
+| Coverage of the shipped RTL over the unit and top-level tests | 99.3% of lines (846 of 852) and 99.2% of branches (1,179 of 1,188); lines and branches per unit: nvp_cmdq 100/100%, nvp_cordic 96.6/94.6%, nvp_count 100/100%, nvp_fma 97.5/100%, nvp_issue 100/100%, nvp_loop 100/100%, nvp_lsu 100/100%, nvp_mac 100/100%, nvp_perm 100/100%, nvp_tcm 100/98.1%, nvp_trap 100/100%, nvp_vrf 100/100%, packages 100/92.9%; all 113 design cover points and all 260 functional bins hit; 30 exclusions | 90% per unit, every point hit | `make coverage` |
 | Synthesized netlist of the whole design leaving reset from X (Icarus 13, zero delay, PDK cell models; netlist of `make synth` on commit e9282ee) | every control output low during reset and known after it, 38 cycles; the netlist compiles in 83 s at 9.4 GB and runs in 71 s at 3.3 GB | every control output known | `make gate-reset` |
 | FIR program on the netlist of `make synth` on commit e9282ee, ports only, one sample of the 64-sample block | passed, 10,959 cycles in 73 minutes beside a layout and a CI run; cycle counts and MAC use (2,064 of 2,250 by COUNT1 / COUNT0) equal to the RTL run, which the target checks; every TCM word written (128) equal to the model | bit-exact | `make gate-fir GATE_FIR_SAMPLES=1` |
 | nvp_count's netlist in lockstep with its RTL in Verilator (PDK cell models with their delayed nets tied to the pins, zero delay; earlier tree, recorded at commit b9d427a, before the last change to `dv/gate/gate.mk`, and nvp_count's RTL has not changed since) | 20,000 random cycles equal at every output; two netlist faults planted on copies as deliberate test bugs were caught | equal every cycle | `make gate-count-verilator` |
@@ -638,4 +632,4 @@ built yet, or a weakness that is known.
   instructions and the horizon" says. A detection still
   pending when an interrupt, halt or abort trap is taken is dropped without a
   check, and a clear report for a tag the testbench does not hold is ignored.
-- CI took about 40 minutes on commit 0e37e41 (its stages 2,368 s, alone on eight cores), against the ten minutes it aims at.
+- CI took 51 minutes on commit 470ccfe (its stages 3,078 s, on eight cores, the first eight minutes beside a gate-level simulation), against the ten minutes it aims at.
