@@ -303,6 +303,10 @@ built yet, or a weakness that is known.
   parasitics on the final netlist of commit 66867f3 (1,432 on commit
   e9a834e), which was not checked against the unit's input ports, and the
   final SPEF names antenna diodes that the final netlist does not hold.
+- The top-level host times every ABORT written while the unit runs, from its
+  detection to the new trap record, against 32 cycles. An ABORT written while
+  the unit is trapped or halted is not timed, and the host waits for
+  `cmd_ready_o` after it without a bound.
 - nvp_vrf's write arbiter serves the binary32 port ahead of older ports, so
   that binary32 groups with a trap enabled reach their check in time for trap
   entry. A younger binary32 stream of one-group instructions into registers
