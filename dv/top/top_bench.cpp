@@ -29,13 +29,7 @@ constexpr uint32_t kMacMultiplyForms = 6;
 constexpr uint64_t kCommitTimeout = 20000;
 constexpr int kEdgeCount = 16;
 constexpr int kFailureLimit = 20;
-// Tags are {phase, slot}: two phase bits over the 16 window slots
-constexpr int kTagBits = 6;
-constexpr uint32_t kTagMask = (1u << kTagBits) - 1;
-
-// Clear ports of nvp_lsu, nvp_fma and nvp_perm, and the instructions that are uncleared at
-// dispatch
-constexpr int kClearPorts = 3;
+// The instructions that are uncleared at dispatch
 constexpr uint32_t kAllGroups = 0xFF;
 constexpr uint32_t kUnitFma = 2;
 constexpr uint32_t kUnitPerm = 4;

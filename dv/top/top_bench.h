@@ -18,6 +18,16 @@ class VerilatedContext;
 // MODE after reset, with VL 64, rounding half even and saturation on
 constexpr uint32_t kModeReset = 64 | (2u << 7) | (1u << 9);
 
+// Trap entry limit in cycles from detection
+constexpr uint64_t kEntryLimit = 32;
+
+// Tags are {phase, slot}: two phase bits over the 16 window slots
+constexpr int kTagBits = 6;
+constexpr uint32_t kTagMask = (1u << kTagBits) - 1;
+
+// Clear ports of nvp_lsu, nvp_fma and nvp_perm
+constexpr int kClearPorts = 3;
+
 std::string hex(uint64_t value);
 
 // Another port model, sampled before and driven after every rising edge

@@ -11,7 +11,6 @@ namespace {
 
 constexpr uint32_t kStatusStopped = NVP_STATUS_TRAPPED | NVP_STATUS_HALTED;
 
-constexpr uint64_t kEntryLimit = 32;
 constexpr int kQuiescentPolls = 4000;
 constexpr int kAbortCycles = 34;
 

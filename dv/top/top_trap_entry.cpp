@@ -21,11 +21,6 @@ using namespace nvp;
 
 namespace {
 
-constexpr uint64_t kEntryLimit = 32;
-constexpr int kClearPorts = 3;
-constexpr int kTagBits = 6;
-constexpr uint32_t kTagMask = (1u << kTagBits) - 1;
-
 constexpr uint32_t kTailLength = 15;
 
 // Detections are swept at every cycle around H's dispatch, and from before H's first group

@@ -1018,7 +1018,6 @@ enum class Request { kInterrupt, kHalt, kAbort };
 
 constexpr uint32_t kRequestCause[] = {kCauseInterrupt, kCauseHalt, kCauseAbort};
 const char* const kRequestName[] = {"interrupt", "halt", "abort"};
-constexpr uint64_t kEntryBound = 32;
 
 // The first request after each reset, timed from its detection as the ports show it: the cycle
 // after the edge that samples irq_req_i high, or after the access phase of a CTRL write with
@@ -1057,7 +1056,7 @@ class EntryTimer : public PortAgent {
                   "%s entries from detection to STATUS or TRAP_CAUSE: interrupt worst %llu over "
                   "%llu, halt worst %llu over %llu, abort worst %llu over %llu, limit %llu\n",
                   options.test.c_str(), count(worst_[0]), count(count_[0]), count(worst_[1]),
-                  count(count_[1]), count(worst_[2]), count(count_[2]), count(kEntryBound));
+                  count(count_[1]), count(worst_[2]), count(count_[2]), count(kEntryLimit));
     std::fputs(line, stdout);
     if (FILE* file = std::fopen(options.results.c_str(), "a")) {
       std::fputs(line, file);
@@ -1095,7 +1094,7 @@ class EntryTimer : public PortAgent {
     const uint32_t stopped = status & (NVP_STATUS_TRAPPED | NVP_STATUS_HALTED);
     const uint64_t latency = now - detection_;
     if (!stopped && cause == 0) {
-      if (latency > 4 * kEntryBound) {
+      if (latency > 4 * kEntryLimit) {
         bench_.fail(what() + ", no entry end within " + std::to_string(latency) + " cycles");
         open_ = false;
       }

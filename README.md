@@ -196,7 +196,8 @@ are not set.
 The test totals, the trap point, accumulator and trap entry rows and the
 rows of `make mutants` and `make coverage` are read from the logs of one CI run, `bash
 .ci/run` on a clean clone of commit 470ccfe, which has this tree's RTL and
-testbench (later commits changed the README only). Every check of that run
+testbench (later commits changed the README and moved four constants of
+the top-level testbench into one header). Every check of that run
 passed, the cases of the other rows included, but their figures were not
 read again from it. The MAC utilization rows and the `make formal` row come
 from the CI run on commit 15164bc, and so do the accuracy rows of the FIR,
